@@ -262,9 +262,9 @@ word   bits      field
 ====== ========= ===================================================================
 
 Element ``(h, t, c)`` of a tensor lies at ``base + h * head_stride +
-t * token_stride + 2c``, in BF16, computed modulo 2^40. A tensor that runs
-past the top of the address space wraps to address 0, so software must keep
-every tensor below 2^40. Bits not listed are ignored. In dense mode
+t * token_stride + 2c``, in BF16. Every tensor must lie below 2^40, and a
+descriptor whose tensor would run past the top of the address space is
+invalid (below). Bits not listed are ignored. In dense mode
 the window, group and grid fields are ignored. In windowed mode the length
 fields are ignored, both lengths are ``T * H * W``, and token ``t`` of the
 grid is ``(t_T * H + t_H) * W + t_W``. The tile's W extent is
@@ -280,6 +280,11 @@ A descriptor is invalid, and its job is not started, when any of these hold:
 * the token stride is not a multiple of ``2d`` or is below ``2d``;
 * the softmax scale is not 0 and is negative (-0 included), subnormal,
   infinite or NaN;
+* the last byte of the Q, K, V or O tensor lies at 2^40 or above, where the
+  last byte of a tensor is ``base + (heads - 1) * head_stride + (L - 1) *
+  token_stride + 2d - 1`` with the tensor's own base and head stride, and
+  ``L`` the query length for Q and O and the key length for K and V (both
+  ``T * H * W`` in windowed mode), computed without wrap;
 * windowed mode is requested in a build without windowing;
 * INT8 output is requested in a build without INT8 output.
 
