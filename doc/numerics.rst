@@ -264,116 +264,171 @@ quantized with the K format of Group quantization (``QMAX = 127``,
 So an all-zero group gives codes and a scale of 0. The memory layout of codes and scales is in Interface,
 Output tensor.
 
-Smoothing (specified, not built)
---------------------------------
+Rotation and V middles (specified, not built)
+---------------------------------------------
 
-This subsection is specified for design review and is not built in this
-release: neither the RTL nor the C++ model implements it, and every step above
-stands as written. It adds two exact preparations around the same codes (Q4,
-K8, P8, V4), chosen in the Error bound section: per-lane power-of-two factors
-that move the spread of Q onto K, and a middle per V group that is taken out
-before INT4 and returned through the P codes. All vectors belong to one head
-and are fixed for the whole head, so the result of attention is unchanged in
-real arithmetic.
+This section is specified and not built. The RTL and the C++ model run every
+step above as written, and no descriptor field turns on anything below. It
+adds two preparations that change only what is quantized and give the removed
+part back, so the result of attention is unchanged in real arithmetic. The
+codes stay Q4, K8, P8 and V4.
 
-Target 3 is not met by this subsection or by any other preparation evaluated
-in the Error bound section. The second evaluation there added a Hadamard
-rotation of Q and K, Q means per query block and a tile-by-tile token layout.
-Its best combination (4 x 4 x 4 tile layout, rotated Q and K, a Q mean per
-64-row half block and the V group middles below) leaves a worst head of 4.26%
-at d = 64, g = 64 and 3.03% at d = 128, g = 32, its closest configuration, so
-every configuration still misses. Because no scheme reaches 3%, nothing new is
-specified here and the two preparations below stay as they are. If the
-rotation is built later, it should replace the Q-to-K factors, which make a
-rotated scheme slightly worse.
+* Every Q and K row is rotated by the Walsh-Hadamard matrix of its head in the
+  quantizer, ahead of the group maximum. The rotation spreads a row's large
+  lanes over all of its lanes, so INT4 Q loses less.
+* The middle of every V group is taken out before INT4 and returns in PV
+  through the sum of the group's P codes.
 
-Q-to-K factors
-~~~~~~~~~~~~~~
+The Error bound section chose the pair and checks it in NumPy. It lowers the
+worst head from 8.06% to 5.65%, and target 3 stays missed.
 
-For every lane ``l`` of the head the quantizer (``cit_kvq``) keeps two maxima,
-``qm[l] = max |q[r][l]|`` over the rows of the head's first query block and
-``km[l] = max |k[j][l]|`` over the keys of its first KV tile. Both are exact
-BF16 comparisons, and masked and non-finite elements count as zero. Let
-``Eq`` and ``Ek`` be the biased exponents of ``qm[l]`` and ``km[l]``. The
-factor exponent is
+Rotation of Q and K
+~~~~~~~~~~~~~~~~~~~
 
-.. code-block:: text
+The matrix is the Walsh-Hadamard matrix of order ``d`` in Sylvester order,
+``H[i][j] = (-1)^popcount(i & j)``. Every Q row of a query block and every K
+row of a tile is rotated. At d = 128 a row is one head. At d = 64 the two
+heads of a pair (lanes 0..63 and 64..127) are rotated separately, each by the
+order-64 matrix on its own lanes. The rotation runs in block fixed point and
+rounds once, at the end. For the ``d`` lanes ``x[l]`` of one head of a row:
 
-   e[l] = clamp((3 * Eq - Ek - 252) >>> 2, -8, 7)    if qm[l] and km[l] are non-zero
-   e[l] = 0                                           otherwise
+1. Lanes. A lane is zero when it is masked (a row past the tensor end, or a
+   lane of an inactive head half), when its exponent field is 0 (zero or
+   subnormal) and when its exponent field is 255. An exponent of 255 also
+   sets the job's non-finite flag, as in Masks and non-finite inputs. Every
+   other lane has a sign ``s``, an exponent ``e`` from 1 to 254 and a 7-bit
+   fraction ``f``.
+2. Alignment exponent. ``E`` is the largest ``e`` over the non-zero lanes. A
+   row without a non-zero lane gives +0 on every lane, and steps 3 to 5 are
+   skipped.
+3. Aligned integers. A non-zero lane becomes
+   ``a[l] = (-1)^s * floor((128 + f) * 2^(7 - (E - e)))`` and a zero lane
+   ``a[l] = 0``. The largest lanes have their significand at bits 14..7, so
+   ``|a[l]| <= 32,640`` and ``a`` is a 16-bit two's complement integer. Bits
+   shifted below bit 0 are dropped, which truncates the magnitude towards
+   zero, and a lane with ``E - e >= 15`` becomes 0.
+4. Transform. ``y[l] = sum over j of H[l][j] * a[j]``, exact. Each of the
+   ``log2 d`` butterfly stages adds one bit, so ``y`` fits 22 bits at d = 64
+   and 23 bits at d = 128. Integer sums are exact, so the order of the stages
+   does not change ``y``.
+5. Rounding to BF16, with ``n = 3`` for Q, ``n = 3`` for K at d = 64 and
+   ``n = 4`` for K at d = 128:
 
-where ``>>>`` is an arithmetic shift, so ``e`` is ``0.75 * log2(qm) - 0.25 *
-log2(km)`` on the exponents, rounded half up. The vector ``e`` (4 bits per
-lane) is part of the head's state in the quantizer. Before the group maximum
-of step 1 of Group quantization, every Q element is scaled by ``2^-e[l]`` and
-every K element by ``2^e[l]``, by adding to the BF16 exponent field:
+   * ``y[l] = 0`` gives +0.
+   * Otherwise let ``p`` be the position of the leading one of ``|y[l]|``
+     (0 to 21). The significand is ``|y[l]|`` rounded to 8 significant bits,
+     nearest even, where a carry to 256 gives 128 and raises ``p`` by one.
+     The biased exponent is ``E + p - 14 - n`` and the sign is that of
+     ``y[l]``.
+   * A biased exponent below 1 gives +0.
+   * A biased exponent of 255 or more gives +0 and sets the job's non-finite
+     flag. Only a row with lanes above about 2^124 can reach it.
 
-* a zero input stays zero, whatever ``e`` is;
-* a result exponent below 1 gives a zero of the same sign;
-* a result exponent above 254 gives an infinity of the same sign, which is
-  then a non-finite input as in Masks and non-finite inputs.
+The rotated row takes the place of ``x`` in Group quantization. Step 1 there
+takes the max-abs of the rotated BF16 lanes over each group of ``gw`` lanes,
+and the scale, the codes, the slot layout and Scores are unchanged. ``2^-n``
+is the normalization of ``H``. The two factors multiply to ``1/d`` and
+``H H^T = d I``, so every rotated score equals ``q . k`` in real arithmetic
+and the softmax scale ``c`` stays as it is.
 
-The scaled values are BF16, so the rest of Group quantization and Scores are
-unchanged. The quantizer must have the maxima of the first KV tile before it
-quantizes the first query block of the head, so the tile manager lands that
-tile ahead of the block's quantization.
+The groups are taken from the rotated row. At d = 128, g = 32 gives four
+groups of 32 rotated lanes. At d = 64 both g = 64 and g = 128 give one group
+per head (``gw = 64``), which is also the span of the rotation, so the two
+sizes give the same codes.
+
+Rows worked through the steps, at d = 128 for Q (``n = 3``):
+
+================================ ==========================================================
+row                              result
+================================ ==========================================================
+every lane zero, or a row past   every rotated lane +0, so every group has scale 0 and
+the tensor end                   codes 0
+lane 5 = 2^100, every other      ``E = 227``. Lane 5 aligns to 16,384 and the others
+lane 1.0                         (``E - e = 100``) to 0. ``y[l] = +-16,384`` with the sign
+                                 ``(-1)^popcount(l & 5)``, ``p = 14`` and exponent 224, so
+                                 every lane is ``+-2^97`` and every code is +-7. The 1.0
+                                 lanes are lost, as they are at INT4 without the rotation.
+lane 3 = +inf, lane 4 = 3.0,     Lane 3 is zero and sets the non-finite flag. ``E = 128``
+every other lane 0               and ``a[4] = 24,576``, so ``y[l] = +-24,576`` with the sign
+                                 ``(-1)^popcount(l & 4)`` and every lane is ``+-0.375``.
+every lane 0x7F62 (3.0e38)       ``E = 254`` and every ``a`` is 28,928. ``y[0] =
+                                 3,702,784`` (``p = 21``) and the other lanes of ``y`` are
+                                 0. Lane 0 would have exponent 258, so it is +0 and sets
+                                 the non-finite flag, and the row quantizes as zero.
+================================ ==========================================================
+
+At d = 64 with an odd head count, the last pair has its one head in lanes
+0..63 and lanes 64..127 masked. Each head is rotated on its own lanes, so the
+masked half is zero before the rotation and +0 after it, with scale 0 and
+codes 0 as in the plain scheme. A rotation over all 128 lanes would spread
+the active head into the masked half and mix the two heads of every pair.
 
 V group middles
 ~~~~~~~~~~~~~~~
 
-For V, the quantizer gathers two statistics per lane ``a`` and key group
-``K`` from the landing stream, ``hi = max v`` and ``lo = min v`` over the
-group's keys, with masked and non-finite elements read as +0. Both are exact.
-Then:
+For each lane ``a`` and key group ``K`` of a V tile (``kw = min(g, 64)``
+keys, so one or two key groups per tile at either head dimension):
+
+1. ``hi`` and ``lo`` are the largest and smallest ``v[k][a]`` over the valid
+   keys ``k`` of the group, exact, in the order of Floating-point operations
+   (-0 below +0). Keys past the key length take no part. A non-finite element
+   of a valid key reads as +0 and sets the non-finite flag. The lanes of an
+   inactive head half read +0 on every key. A group without a valid key has
+   ``hi = lo = +0``.
+2. ``mid = bf16(add(mul(hi, 0.5), mul(lo, 0.5)))``. Halving first keeps the
+   sum finite for any two BF16 values.
+3. ``amax = max(|sub(hi, mid)|, |sub(lo, mid)|)``. ``sub`` is monotone in its
+   first operand, so this is the largest ``|x'|`` of step 5 and needs no
+   second pass over the group. It still holds when ``mul`` has flushed a tiny
+   half and ``mid`` lies outside ``[lo, hi]``.
+4. ``s = bf16(mul(amax, CINV))`` with the V constant. If ``s`` is zero, every
+   code of the group is 0.
+5. Otherwise ``inv = recip(s)``. A valid key codes
+   ``clamp(rint(mul(sub(x, mid), inv)), -7, 7)``, where ``x`` is its BF16
+   element widened to FP32 (+0 if non-finite). A key past the key length
+   codes 0.
+
+``mid`` is kept as BF16 beside ``sv`` (Microarchitecture, Rotation and V
+middles). A group whose elements all equal ``v`` has ``mid = v`` whenever
+``|v| >= 2^-125``, with scale 0 and codes 0, so it comes back exactly.
+
+As an example of a partial tile, take a key length of 100 at g = 32. The
+second tile holds keys 64 to 99. Its key group 0 has 32 valid keys and its
+key group 1 has four (keys 96 to 99), so ``hi`` and ``lo`` of group 1 come
+from those four and its other 28 keys code 0. At g = 64 and g = 128 the
+tile's one key group takes its 36 valid keys.
+
+P code sums and PV
+~~~~~~~~~~~~~~~~~~
+
+The P quantizer forms, per query row, head half and key group:
 
 .. code-block:: text
 
-   mid[a][K] = bf16(mul(add(hi, lo), 0.5))
-   x'        = sub(x, mid[a][K])                               for every element
-   amax      = max(sub(hi, mid[a][K]), sub(mid[a][K], lo))
-
-``amax`` equals the maximum of ``|x'|`` over the group, because ``sub`` is
-monotone, so the statistic needs no second pass over the data. The scale and
-codes follow steps 2 to 4 of Group quantization with ``amax`` and ``x'`` in
-place of ``a`` and ``x``. A masked or non-finite element still codes to 0.
-``mid`` is stored beside ``sv`` in the KV slot (one BF16 per lane and key
-group, 16 more words per slot).
-
-PV compensation
-~~~~~~~~~~~~~~~
-
-The P quantizer (``cit_pquant``) also forms, per query row, head half and key
-group,
-
-.. code-block:: text
-
-   c[K] = sum over keys k in K of pq[k]                 (exact integer, at most 16,320)
+   c[K] = sum over keys k in K of pq[k]        (exact, unsigned, 14 bits)
    u[K] = mul(i2f(c[K]), sp[K])
 
-and writes ``u`` beside ``sp`` in the P buffer. The group term of Output update
-becomes, in the DPU,
+``c`` is at most 8,160 at ``kw = 32`` and 16,320 at ``kw = 64``. A key past
+the key length has ``p = +0`` and code 0 (Online softmax), so it adds nothing,
+and the sums of one head half never see the other half's keys. ``u`` has at
+most 22 significant bits, so ``mul`` is exact unless it underflows.
+
+The group term of Output update becomes:
 
 .. code-block:: text
 
-   v[K]  = add(mul(i2f(n[K]), mul(sp[K], sv[a][K])), mul(u[K], mid[a][K]))
+   t[K]  = mul(i2f(n[K]), mul(sp[K], sv[a][K]))
+   w[K]  = mul(u[K], mid[a][K])
+   v[K]  = add(t[K], w[K])
+   pv    = (one key group) ? v[0] : add(v[0], v[1])
 
-and ``pv``, ``O``, ``l`` and Normalization and output stay as they are. Since
-``sum pq[k] * sp * (vq[k] * sv + mid) = n * sp * sv + c * sp * mid``, the
-middle returns exactly for the quantized P, so no correction is needed after
-the division by ``l``.
+Each key group gets its middle back before the two groups are added, and the
+update of ``O``, ``l``, Normalization and output and INT8 output are
+unchanged. In real arithmetic ``sum over k of pq[k] * sp * (vq[k] * sv +
+mid) = n * sp * sv + c * sp * mid``, so the middle returns exactly for the
+quantized P and needs no correction after the division by ``l``. With
+``mid = +0`` the term is ``t[K]``, except that a -0 becomes +0.
 
-Units
-~~~~~
-
-============== ============================================================
-unit           adds
-============== ============================================================
-``cit_kvq``    per-lane maxima of the first Q block and K tile, the factor
-               exponents, an exponent adder per lane on Q and K, max and min
-               per V group instead of max-abs, ``mid`` and a subtractor per
-               V element
-``cit_pquant`` the code sum and one multiply per row half and key group
-``cit_fmcu``   one multiply and one add per group term of PV
-buffers        ``mid`` in the KV slot and the local V buffer, ``u`` in the
-               P buffer
-============== ============================================================
+At d = 64 with an odd head count the masked half has ``n = 0``, ``sv = 0`` and
+``mid = +0`` on every lane, so ``v`` is +0 there and its rows are never
+written, as in the plain scheme.

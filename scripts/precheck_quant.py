@@ -136,7 +136,7 @@ def pairwise_sum(values):
 BLOCK_ROWS = 128
 SMOOTH_ALPHA = {"q-smooth": 0.5, "q-smooth75": 0.75}
 LAYOUTS = {"layout-1x8x8": (1, 8, 8), "layout-2x4x8": (2, 4, 8), "layout-4x4x4": (4, 4, 4)}
-ROTATIONS = ("rot", "rot-qk", "rot-qk-signs", "rot-group")
+ROTATIONS = ("rot", "rot-qk", "rot-qk-fixed", "rot-qk-signs", "rot-group")
 SEED_SIGNS = 20240603
 QUERY_BLOCKS = {"q-block": BLOCK_ROWS, "q-half": BLOCK_ROWS // 2}
 PREPARATIONS = ("v-mean", "v-mid", "v-group", "v-tile", "q-mean", *QUERY_BLOCKS, "k-mean", "q-smooth", "q-smooth75",
@@ -165,6 +165,60 @@ def rotate(x, matrix):
     return bf16((x.astype(np.float64) @ matrix).astype(F32))
 
 
+# BLOCK FIXED-POINT ROTATION
+# Numerics, Rotation of Q and K: each row aligned to its largest exponent, exact integer
+# butterflies, then one rounding to BF16 with the normalization as an exponent offset.
+ALIGN_FRACTION_BITS = 7  # the largest lane's significand sits at bits [14:7]
+ALIGN_MAGNITUDE_BITS = 15
+ROTATION_SHIFT = {("q", 64): 3, ("k", 64): 3, ("q", 128): 3, ("k", 128): 4}
+
+
+def rotate_fixed(x, kind):
+    """Q or K rows of one head to rotated BF16; returns the values and a per-row overflow flag."""
+    tokens, d = x.shape
+    bits = np.asarray(x, F32).view(np.uint32)
+    sign = (bits >> 31).astype(np.int64)
+    exponent = ((bits >> 23) & 0xFF).astype(np.int64)
+    fraction = ((bits >> 16) & 0x7F).astype(np.int64)
+
+    # zeros, subnormals and non-finite lanes enter as zero and take no part in the row exponent
+    live = (exponent > 0) & (exponent < 255)
+    exponent = np.where(live, exponent, 0)
+    row_exponent = exponent.max(axis=1, keepdims=True)
+    shift = np.minimum(row_exponent - exponent, 31)
+    aligned = np.where(live, ((128 + fraction) << ALIGN_FRACTION_BITS) >> shift, 0)
+    aligned = np.where(sign == 1, -aligned, aligned)
+
+    # exact Sylvester-order transform; integer order does not matter
+    unit = np.ones((1, 1), np.int64)
+    while unit.shape[0] < d:
+        unit = np.block([[unit, unit], [unit, -unit]])
+    rotated = aligned @ unit
+    assert np.abs(rotated).max() < 2 ** (ALIGN_MAGNITUDE_BITS + int(np.log2(d)))
+
+    # round to nearest even on eight significant bits
+    magnitude = np.abs(rotated)
+    lead = np.zeros_like(magnitude)
+    for bit in range(1, ALIGN_MAGNITUDE_BITS + 8):
+        lead = np.where(magnitude >> bit != 0, bit, lead)
+    drop = np.maximum(lead - 7, 0)
+    kept = magnitude >> drop
+    rest = magnitude - (kept << drop)
+    half = np.where(drop > 0, np.int64(1) << np.maximum(drop - 1, 0), 0)
+    round_up = (drop > 0) & ((rest > half) | ((rest == half) & (kept & 1 == 1)))
+    kept = np.where(drop > 0, kept + round_up, magnitude << (7 - np.minimum(lead, 7)))
+    carry = kept == 256
+    kept = np.where(carry, 128, kept)
+    lead = lead + carry
+    out_exponent = row_exponent + lead - 14 - ROTATION_SHIFT[(kind, d)]
+
+    overflow = (magnitude != 0) & (out_exponent >= 255)
+    zero = (magnitude == 0) | (out_exponent < 1) | overflow
+    out_bits = (((rotated < 0).astype(np.int64) << 15) | (np.clip(out_exponent, 0, 255) << 7) | (kept - 128))
+    out_bits = np.where(zero, 0, out_bits).astype(np.uint32) << 16
+    return out_bits.view(np.float32), overflow.any(axis=1)
+
+
 def tile_order(shape):
     """Token of every row when the grid is stored tile by tile, both levels T-major."""
     (t_n, h_n, w_n), (t_s, h_s, w_s) = GRID, shape
@@ -190,8 +244,12 @@ def prepare(q, k, v, prep, lane_group):
             # one fixed sign per lane ahead of the Hadamard, as in the randomized form
             signs = np.random.default_rng(SEED_SIGNS + d).choice([-1.0, 1.0], d)
             matrix = signs[:, None] * matrix
-        q = rotate(q, matrix)
-        k = rotate(k, matrix)
+        if rotation[0] == "rot-qk-fixed":
+            q, _ = rotate_fixed(q, "q")
+            k, _ = rotate_fixed(k, "k")
+        else:
+            q = rotate(q, matrix)
+            k = rotate(k, matrix)
         if not rotation[0].startswith("rot-qk"):
             v = rotate(v, matrix)
             back["rotation"] = matrix
@@ -222,7 +280,10 @@ def value_middles(v, prep, key_group):
     tokens, d = v.shape
     if "v-group" in prep:
         grouped = v.T.reshape(d, tokens // key_group, key_group)
-        return bf16(((grouped.max(axis=-1) + grouped.min(axis=-1)) * F32(0.5)).astype(F32))
+        # halves first, so that the sum cannot overflow
+        high = (grouped.max(axis=-1) * F32(0.5)).astype(F32)
+        low = (grouped.min(axis=-1) * F32(0.5)).astype(F32)
+        return bf16((high + low).astype(F32))
     if "v-tile" in prep:
         tiles = v.T.reshape(d, tokens // TILE_KEYS, TILE_KEYS).mean(axis=-1, dtype=np.float64).astype(F32)
         return np.repeat(bf16(tiles), TILE_KEYS // key_group, axis=1)
