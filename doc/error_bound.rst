@@ -322,10 +322,11 @@ The hardware each preparation would add is:
 preparation          added hardware
 ==================== ==========================================================
 ``rot-qk``           In ``cit_kvq``, a fast Walsh-Hadamard transform on every Q
-                     and K row, log2 d adders per lane (6 or 7) in as many
-                     pipeline stages of d FP32 registers, no multiplier. The
-                     normalization is an exponent offset (2^-3 on Q and K at
-                     d = 64, 2^-3 on Q and 2^-4 on K at d = 128).
+                     and K row, log2 d integer butterfly stages (6 or 7) on
+                     rows aligned to their largest exponent, no multiplier and
+                     no FP32 adder. The normalization is an exponent offset
+                     (2^-3 on Q and K at d = 64, 2^-3 on Q and 2^-4 on K at
+                     d = 128).
 ``rot``              ``rot-qk`` plus the same transform on every V row in
                      ``cit_kvq`` and on every output row in ``cit_post``.
 ``rot-group``        As ``rot`` with log2 ``gw`` adders per lane.
@@ -431,22 +432,75 @@ alone) would both have to fall by about a third.
 Chosen scheme
 ~~~~~~~~~~~~~
 
-We specify ``q-smooth75 + v-group`` for the design review, as the Smoothing
-subsection of the Numerics section. It is the least hardware that gives most
-of what any combination gives: per-lane exponent shifts in the quantizer, a
-max and min per V group instead of max-abs, one more BF16 word per V group and
-one multiply and add per group term in the DPU. ``q-mean`` takes another 0.4%
-off the worst head at d = 64 but needs a dot product per key and an adder on
-every score, and ``k-mean`` changes nothing. The scheme lowers the worst head
-from 8.06% to 7.01% and the mean by about 1.1%, and **target 3 stays missed**.
-It is not built in this release.
+We specify ``rot-qk + v-group`` in Numerics, Rotation and V middles. It gives
+most of what any combination gives for the least hardware: a Walsh-Hadamard
+transform of every Q and K row in the quantizer, a max and min per V group in
+place of the max-abs, one more BF16 word per V group, a sum of the P codes per
+group and one multiply and add per group term of PV. It takes the place of
+``q-smooth75 + v-group``, whose Q-to-K factors only move the lane spread that
+the rotation removes. With the rotation the worst head falls to 5.66%
+against 7.01%, and adding the factors to it makes the worst head slightly
+worse in four of the five configurations.
 
-We keep this choice after the second round, since no scheme there reaches
-target 3 either. Two of its results matter for the review. ``rot-qk + v-group``
-gives a worst head of 5.66% against 7.01% for the specified scheme, at the
-cost of a Hadamard transform on the Q and K rows in place of the exponent
-shifts. The tile layout costs nothing in the engine and helps every scheme
-that keeps ``v-group``.
+Two further steps pay but are not specified. The Q means per block or half
+block (``q-block``, ``q-half``) take another 0.3% to 0.7% off the worst head,
+but they need a dot product per key and an adder on every score. The tile
+layout costs nothing in the engine and helps every scheme that keeps
+``v-group``, but it is a choice of the host's tensor order.
+
+Pre-check of the specified scheme
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheme is specified and not built. The RTL and the C++ model still run
+the plain scheme, which is what ``make error-bound`` measures (Verification,
+Error bound). The figures below are a NumPy pre-check, not a measurement of
+built RTL.
+
+The ``rot-qk`` rows above rotate in float64 with the factor ``1/sqrt(d)`` on
+both Q and K and round once to BF16. The preparation ``rot-qk-fixed`` follows
+the specification instead: each row of a head is aligned to its largest
+exponent with the magnitudes truncated, transformed exactly in integers and
+rounded once to BF16, nearest even, with the exponent offsets 2^-3 and 2^-4.
+``v-group`` takes the middle as ``bf16(add(mul(hi, 0.5), mul(lo, 0.5)))``,
+which gives the same bits as the first round's ``(max + min) / 2`` on these
+inputs. Every token of the generator is valid, so no key is masked. The rest
+is the float pre-check of this section, with the reciprocal a float32
+division.
+
+The command is ``python3 scripts/precheck_quant.py --smoothing none
+rot-qk+v-group rot-qk-fixed+v-group`` (NumPy only, 36 s on two processes).
+Per-head relative RMS error in percent on the video-like inputs, worst head
+and mean over 8 heads:
+
+============================== ============ ============ ============ ============ ============
+preparation                    64, g = 32   64, g = 64   128, g = 32  128, g = 64  128, g = 128
+============================== ============ ============ ============ ============ ============
+none                           7.18 / 6.33  8.06 / 7.18  5.99 / 5.59  6.75 / 6.19  7.40 / 6.70
+rot-qk + v-group               5.16 / 4.74  5.66 / 5.21  4.41 / 4.14  4.82 / 4.57  4.95 / 4.72
+rot-qk-fixed + v-group         5.16 / 4.74  5.65 / 5.21  4.38 / 4.14  4.83 / 4.57  4.99 / 4.72
+============================== ============ ============ ============ ============ ============
+
+At d = 64, g = 128 gives the groups of g = 64 (Numerics, Groups), so it is
+not listed. The block fixed-point rotation moves the worst head by 0.04% at
+most against the float64 rotation, and the means do not move.
+
+``python3 scripts/precheck_quant.py --terms rot-qk-fixed+v-group`` quantizes
+one tensor at a time (95 s), worst head in percent:
+
+=========== ====== ====== ======= ======= ========
+quantized   64/32  64/64  128/32  128/64  128/128
+=========== ====== ====== ======= ======= ========
+Q alone     4.05   4.50   2.98    3.26    3.48
+K alone     0.43   0.43   0.35    0.38    0.40
+V alone     3.24   3.54   3.26    3.56    3.56
+P alone     0.28   0.33   0.26    0.30    0.30
+all         5.16   5.65   4.38    4.83    4.99
+=========== ====== ====== ======= ======= ========
+
+**Target 3 stays missed with the specified scheme.** Its worst head is 4.38%
+to 5.65% against 5.99% to 8.06% for the plain scheme. INT4 V alone is above
+3% on the worst head of every configuration, so no preparation of Q alone can
+close the gap.
 
 Sources for this section:
 

@@ -305,3 +305,160 @@ freed and granted again is dropped. The command
 processor writes the aborted record once ``stmu_cmd_drained[t]`` and
 ``dma_cmd_wr_idle[t]`` are both high, then lowers ``cmd_unit_drain[t]`` and
 frees the tag.
+
+Rotation and V middles
+----------------------
+
+This section places the steps of Numerics, Rotation and V middles, in the
+units. Those steps are specified and not built, so the RTL has none of what
+follows and runs the plain scheme.
+
+Rotation in the quantizer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rotation is a module of its own (``cit_kvq_rotate``) between the masking
+register and the fork into the row max-abs path and the input FIFO. Q and K
+beats are rotated. V beats pass through the same stages unchanged and with the
+same latency, so items leave in work order. The quantizer reads a staging row
+as eight consecutive words, with lanes ``16b .. 16b + 15`` in beat ``b``. Lane
+bits 3..0 therefore pair lanes inside a beat, and lane bits 6..4 pair beats.
+Of the seven butterfly stages at d = 128, three run across beats and four
+inside a beat:
+
+============================== ================== ====== =================================
+stage                          pairs              cycles held
+============================== ================== ====== =================================
+row buffer, exponent maximum                      8      8 beats of BF16, ``E`` per half row
+alignment                                         1
+cross-beat, lane bit 6         beats b and b + 4  5      4 beats of 17-bit lanes
+cross-beat, lane bit 5         beats b and b + 2  3      2 beats of 18-bit lanes
+cross-beat, lane bit 4         beats b and b + 1  2      1 beat of 19-bit lanes
+in-beat, lane bits 3..0        lanes i and i ^ 8  2
+                               down to i ^ 1
+rounding to BF16                                  2
+total                                             23     15 beats
+============================== ================== ====== =================================
+
+* The row buffer writes each beat as it returns from the global buffer,
+  which can leave gaps when a grant is withheld. A row leaves only when all
+  eight beats are in, as eight consecutive beats, and by then its exponent
+  maxima are known. The next row's beat ``b`` is written at the earliest in
+  the cycle that the old beat ``b`` leaves, so one bank of eight beats is
+  enough.
+* The cross-beat stages are single-path delay feedback stages. A stage of
+  distance ``D`` keeps beats ``0 .. D-1`` of each block of ``2D`` in a
+  ``D``-beat delay line, sends out the sums as beats ``D .. 2D-1`` arrive and
+  puts the differences into the line, which sends them out over the next
+  ``D`` cycles. Rows arrive whole, so a beat always meets its partner exactly
+  ``D`` cycles later, and a gap between rows only passes bubbles. A line
+  advances in every cycle in which its stage holds a valid beat.
+* The cross-beat stages come first, so that the delay lines hold the narrow
+  lanes (17 to 19 bits) and the in-beat stages run at 20 to 23 bits.
+* At d = 64 the lane-bit-6 stage would pair the two heads of a pair. It
+  passes every beat through its delay line without adding, so the latency
+  stays 23 cycles and each head is rotated on its own lanes. The exponent
+  maximum is kept per half row (beats 0..3 and 4..7) and merged at d = 128.
+* The datapath has 160 integer adders of 17 to 23 bits (an adder and a
+  subtractor per lane in each cross-beat stage, 16 per in-beat stage) and no
+  FP32 adder. Alignment is 16 shifters of an 8-bit significand by 0 to 15
+  places with a negation. Rounding is 16 leading-one detectors over 22 bits,
+  a shift and an 8-bit increment.
+* The exponent-255 report stays at the masking register. A rounding
+  overflow raises the same non-finite report, with the item's tag, when its
+  beat leaves the rotation.
+
+The read credit counts every beat from its read to its push into the input
+FIFO, and the rotation lies on that path. The FIFO therefore grows by the
+rotation's 23 cycles, from 48 to 72 entries (``DATA_DEPTH``), to keep one
+read per cycle. The row max-abs path, the scale FIFO and the lane quantizers
+take rotated BF16 beats and are unchanged.
+
+V middles in the quantizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The landing snoop keeps ``hi`` and ``lo`` per staging slot, key half and
+  lane in place of the 15-bit max-abs, as BF16 compared in sign-magnitude
+  order. They are cleared to ``0xFF80`` and ``0x7F80`` (-inf and +inf). No
+  landed element holds either, because a non-finite element lands as +0, so
+  a lane that saw no key shows ``hi`` below ``lo`` and is read as
+  ``hi = lo = +0``. Keys past the key length are never fetched, so they never
+  enter.
+* Each of the V preparation's 256 steps merges the two key halves when
+  ``kw = 64``, forms ``mid`` (two exponent decrements, one FP32 adder and a
+  BF16 rounding) and then ``amax`` (two FP32 subtractors and a magnitude
+  compare) ahead of the scale and reciprocal pipeline. This adds 6 cycles to
+  the preparation. A middle RAM beside the inverse RAM (16 entries of 16
+  BF16, same address) feeds the lanes, and a RAM of 16 middle words feeds the
+  write-out.
+* The lane stage gets 16 FP32 subtractors for ``sub(x, mid)`` ahead of the
+  multipliers. Q and K beats pass it as a 2-cycle delay so that the lanes
+  keep one latency, and the write credit grows by those two beats
+  (``WRITE_DEPTH`` from 14 to 16). A key past the key length has its codes
+  forced to 0 after the clamp, from the beat's row-valid bit.
+* The corner turn writes the 16 middle words after the 16 V scale words, so
+  a V item writes 160 words instead of 144 and the quantizer's service per
+  KV tile grows by 16 cycles.
+
+Slot layout with middles
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The middle of lane ``l`` and key group ``K`` is field ``(l%8)*2 + K`` of word
+``416 + l/8`` of the KV slot, the layout of the V scales. At ``kw = 64`` the
+fields of key group 1 are 0. The KV slot grows from 416 to 432 words, and 31
+of them no longer fit: 2,048 staging, 1,152 Q and 13,392 KV words make 16,592
+of the 16,384. The buffer therefore holds 30 KV slots (16,160 words used):
+
+=========== ====== ===== ==========================================================
+class       count  words contents
+=========== ====== ===== ==========================================================
+staging     4      512   as in Global buffer
+Q           4      288   as in Global buffer
+KV          30     432   K rows, V lane-major, K and V scales as in Global buffer,
+                         then 16 words of V middles
+=========== ====== ===== ==========================================================
+
+``NUM_KV_SLOTS``, the residency stage's entries and the cache size ``C`` of
+Traversal, Minimum DRAM bytes, go from 31 to 30 with it. We keep the four
+staging slots, because the fetch-ahead that they allow already limits
+target 2.
+
+Core
+~~~~
+
+* The intake copies the middle words into the local V buffer beside the V
+  scales, 16 more words per tile buffer and 432 slot reads per post.
+* ``cit_pquant`` adds a 16-code adder tree per chunk and a 14-bit accumulator
+  per key group for ``c``, and one FP32 multiplier for ``u``, which starts
+  once ``sp`` has been rounded and runs beside the 13-cycle reciprocal, so P
+  rows leave at the same latency. ``u`` is written with ``sp``, and the P
+  buffer word of a row half grows from 544 to 608 bits.
+* In ``cit_fmcu_dpu`` a PV operation takes ``u`` with the P row (beside
+  ``sp``) and ``mid`` with the V lanes (beside ``sv``). Each group term gets
+  a multiplier for ``w`` (24-bit by 8-bit significands) beside the term
+  multiplier and an FP32 adder for ``add(t, w)`` ahead of the group adder
+  tree, so 4 of each per DPU and 32 per core. The adder makes the FMCU 2
+  cycles longer, from 12 to 14. QK passes that stage as a delay rather than
+  through the adder, because ``add(-0, +0)`` would turn a -0 score into +0,
+  and the scheduler takes 14 as the FMCU latency of both operations.
+
+Cost
+~~~~
+
+================================ ============== ======================================
+item                             unit           added
+================================ ============== ======================================
+read to input FIFO               ``cit_kvq``    23 cycles
+input FIFO                       ``cit_kvq``    24 entries (48 to 72)
+row buffer and delay lines       ``cit_kvq``    2,048 and 1,968 flops
+V ``hi`` and ``lo``              ``cit_kvq``    32,768 flops in place of 15,360
+V preparation                    ``cit_kvq``    6 cycles, 2 RAMs of 16 x 256 bits
+lane stage                       ``cit_kvq``    2 cycles, 16 FP32 subtractors
+V item write-out                 ``cit_kvq``    16 words and cycles
+KV slot                          ``cit_gbuf``   16 words, one KV slot fewer
+local V buffer                   core           16 words per tile buffer
+P buffer                         core           64 bits per row half, 32,768 bits
+P code sums                      core           adder tree, 14-bit accumulators,
+                                                one FP32 multiplier
+PV group terms                   core           32 multipliers, 32 FP32 adders,
+                                                FMCU latency 12 to 14
+================================ ============== ======================================
