@@ -351,7 +351,8 @@ total                                             23     15 beats
   puts the differences into the line, which sends them out over the next
   ``D`` cycles. Rows arrive whole, so a beat always meets its partner exactly
   ``D`` cycles later, and a gap between rows only passes bubbles. A line
-  advances in every cycle in which its stage holds a valid beat.
+  advances in every cycle in which a valid beat enters or is held in its
+  stage.
 * The cross-beat stages come first, so that the delay lines hold the narrow
   lanes (17 to 19 bits) and the in-beat stages run at 20 to 23 bits.
 * At d = 64 the lane-bit-6 stage would pair the two heads of a pair. It
@@ -367,11 +368,13 @@ total                                             23     15 beats
   overflow raises the same non-finite report, with the item's tag, when its
   beat leaves the rotation.
 
-The read credit counts every beat from its read to its push into the input
-FIFO, and the rotation lies on that path. The FIFO therefore grows by the
-rotation's 23 cycles, from 48 to 72 entries (``DATA_DEPTH``), to keep one
-read per cycle. The row max-abs path, the scale FIFO and the lane quantizers
-take rotated BF16 beats and are unchanged.
+The rotation never stalls. It lies on the path from a read to its push into
+the input FIFO, which the read credit covers, so beats of a draining tag flow
+through it and are dropped at the write as before. The credit counts every
+beat on that path, so the FIFO grows by the rotation's 23 cycles, from 48
+to 72 entries (``DATA_DEPTH``), to keep one read per cycle. The row max-abs
+path, the scale FIFO and the lane quantizers take rotated BF16 beats and are
+unchanged.
 
 V middles in the quantizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -392,9 +395,10 @@ V middles in the quantizer
   write-out.
 * The lane stage gets 16 FP32 subtractors for ``sub(x, mid)`` ahead of the
   multipliers. Q and K beats pass it as a 2-cycle delay so that the lanes
-  keep one latency, and the write credit grows by those two beats
-  (``WRITE_DEPTH`` from 14 to 16). A key past the key length has its codes
-  forced to 0 after the clamp, from the beat's row-valid bit.
+  keep one latency. The write credit then counts two more beats in the
+  lanes, so the write queue grows by two entries (``WRITE_DEPTH`` from 14 to
+  16) to keep its present slack for stalled writes. A key past the key length
+  has its codes forced to 0 after the clamp, from the beat's row-valid bit.
 * The corner turn writes the 16 middle words after the 16 V scale words, so
   a V item writes 160 words instead of 144 and the quantizer's service per
   KV tile grows by 16 cycles.
@@ -452,7 +456,8 @@ input FIFO                       ``cit_kvq``    24 entries (48 to 72)
 row buffer and delay lines       ``cit_kvq``    2,048 and 1,968 flops
 V ``hi`` and ``lo``              ``cit_kvq``    32,768 flops in place of 15,360
 V preparation                    ``cit_kvq``    6 cycles, 2 RAMs of 16 x 256 bits
-lane stage                       ``cit_kvq``    2 cycles, 16 FP32 subtractors
+lane stage                       ``cit_kvq``    2 cycles, 16 FP32 subtractors,
+                                                2 write-queue entries
 V item write-out                 ``cit_kvq``    16 words and cycles
 KV slot                          ``cit_gbuf``   16 words, one KV slot fewer
 local V buffer                   core           16 words per tile buffer

@@ -307,10 +307,13 @@ rounds once, at the end. For the ``d`` lanes ``x[l]`` of one head of a row:
    ``|a[l]| <= 32,640`` and ``a`` is a 16-bit two's complement integer. Bits
    shifted below bit 0 are dropped, which truncates the magnitude towards
    zero, and a lane with ``E - e >= 15`` becomes 0.
-4. Transform. ``y[l] = sum over j of H[l][j] * a[j]``, exact. Each of the
-   ``log2 d`` butterfly stages adds one bit, so ``y`` fits 22 bits at d = 64
+4. Transform. ``y[l] = sum over j of H[l][j] * a[j]``, exact. A butterfly
+   stage on lane bit ``b`` replaces the pair ``l`` and ``l + 2^b`` (bit ``b``
+   of ``l`` clear) by their sum and difference and adds one bit, so after
+   ``k`` stages a lane has ``16 + k`` bits, and ``y`` fits 22 bits at d = 64
    and 23 bits at d = 128. Integer sums are exact, so the order of the stages
-   does not change ``y``.
+   does not change ``y``. The quantizer runs lane bits 6, 5 and 4 first and
+   then bits 3 to 0 (Microarchitecture, Rotation and V middles).
 5. Rounding to BF16, with ``n = 3`` for Q, ``n = 3`` for K at d = 64 and
    ``n = 4`` for K at d = 128:
 
@@ -347,7 +350,8 @@ lane 5 = 2^100, every other      ``E = 227``. Lane 5 aligns to 16,384 and the ot
 lane 1.0                         (``E - e = 100``) to 0. ``y[l] = +-16,384`` with the sign
                                  ``(-1)^popcount(l & 5)``, ``p = 14`` and exponent 224, so
                                  every lane is ``+-2^97`` and every code is +-7. The 1.0
-                                 lanes are lost, as they are at INT4 without the rotation.
+                                 lanes are lost. Without the rotation they are lost only
+                                 in the group of lane 5.
 lane 3 = +inf, lane 4 = 3.0,     Lane 3 is zero and sets the non-finite flag. ``E = 128``
 every other lane 0               and ``a[4] = 24,576``, so ``y[l] = +-24,576`` with the sign
                                  ``(-1)^popcount(l & 4)`` and every lane is ``+-0.375``.
