@@ -174,7 +174,7 @@ ROTATION_SHIFT = {("q", 64): 3, ("k", 64): 3, ("q", 128): 3, ("k", 128): 4}
 
 
 def rotate_fixed(x, kind):
-    """Q or K rows of one head to rotated BF16; returns the values and a per-row overflow flag."""
+    """Q or K rows of one head to rotated BF16, as the quantizer would see them."""
     tokens, d = x.shape
     bits = np.asarray(x, F32).view(np.uint32)
     sign = (bits >> 31).astype(np.int64)
@@ -205,18 +205,18 @@ def rotate_fixed(x, kind):
     kept = magnitude >> drop
     rest = magnitude - (kept << drop)
     half = np.where(drop > 0, np.int64(1) << np.maximum(drop - 1, 0), 0)
-    round_up = (drop > 0) & ((rest > half) | ((rest == half) & (kept & 1 == 1)))
+    round_up = (drop > 0) & ((rest > half) | ((rest == half) & ((kept & 1) == 1)))
     kept = np.where(drop > 0, kept + round_up, magnitude << (7 - np.minimum(lead, 7)))
     carry = kept == 256
     kept = np.where(carry, 128, kept)
     lead = lead + carry
     out_exponent = row_exponent + lead - 14 - ROTATION_SHIFT[(kind, d)]
 
-    overflow = (magnitude != 0) & (out_exponent >= 255)
-    zero = (magnitude == 0) | (out_exponent < 1) | overflow
+    # an overflow gives +0, like an underflow, and would set the non-finite flag
+    zero = (magnitude == 0) | (out_exponent < 1) | (out_exponent >= 255)
     out_bits = (((rotated < 0).astype(np.int64) << 15) | (np.clip(out_exponent, 0, 255) << 7) | (kept - 128))
     out_bits = np.where(zero, 0, out_bits).astype(np.uint32) << 16
-    return out_bits.view(np.float32), overflow.any(axis=1)
+    return out_bits.view(np.float32)
 
 
 def tile_order(shape):
@@ -237,19 +237,18 @@ def prepare(q, k, v, prep, lane_group):
 
     # rotations after the factors, so the factors see the unrotated lanes
     rotation = [name for name in ROTATIONS if name in prep]
-    if rotation:
+    if rotation == ["rot-qk-fixed"]:
+        q = rotate_fixed(q, "q")
+        k = rotate_fixed(k, "k")
+    elif rotation:
         d = q.shape[1]
         matrix = hadamard(d, lane_group if rotation[0] == "rot-group" else d)
         if rotation[0] == "rot-qk-signs":
             # one fixed sign per lane ahead of the Hadamard, as in the randomized form
             signs = np.random.default_rng(SEED_SIGNS + d).choice([-1.0, 1.0], d)
             matrix = signs[:, None] * matrix
-        if rotation[0] == "rot-qk-fixed":
-            q, _ = rotate_fixed(q, "q")
-            k, _ = rotate_fixed(k, "k")
-        else:
-            q = rotate(q, matrix)
-            k = rotate(k, matrix)
+        q = rotate(q, matrix)
+        k = rotate(k, matrix)
         if not rotation[0].startswith("rot-qk"):
             v = rotate(v, matrix)
             back["rotation"] = matrix
