@@ -468,9 +468,9 @@ is the float pre-check of this section, with the reciprocal a float32
 division.
 
 The command is ``python3 scripts/precheck_quant.py --smoothing none
-rot-qk+v-group rot-qk-fixed+v-group`` (NumPy only, 36 s on two processes).
-Per-head relative RMS error in percent on the video-like inputs, worst head
-and mean over 8 heads:
+rot-qk+v-group rot-qk-fixed+v-group`` (NumPy only, about a minute on two
+processes). Per-head relative RMS error in percent on the video-like inputs,
+worst head and mean over 8 heads:
 
 ============================== ============ ============ ============ ============ ============
 preparation                    64, g = 32   64, g = 64   128, g = 32  128, g = 64  128, g = 128
@@ -485,7 +485,7 @@ not listed. The block fixed-point rotation moves the worst head by 0.04% at
 most against the float64 rotation, and the means do not move.
 
 ``python3 scripts/precheck_quant.py --terms rot-qk-fixed+v-group`` quantizes
-one tensor at a time (95 s), worst head in percent:
+one tensor at a time (about two minutes), worst head in percent:
 
 =========== ====== ====== ======= ======= ========
 quantized   64/32  64/64  128/32  128/64  128/128
