@@ -363,7 +363,8 @@ total                                             23     15 beats
   subtractor per lane in each cross-beat stage, 16 per in-beat stage) and no
   FP32 adder. Alignment is 16 shifters of an 8-bit significand by 0 to 15
   places with a negation. Rounding is 16 leading-one detectors over 22 bits,
-  a shift and an 8-bit increment.
+  a shift and an 8-bit increment, with the exponent offset ``n`` taken from
+  the item's kind and head dimension.
 * The exponent-255 report stays at the masking register. A rounding
   overflow raises the same non-finite report, with the item's tag, when its
   beat leaves the rotation.

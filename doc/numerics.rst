@@ -375,10 +375,10 @@ keys, so one or two key groups per tile at either head dimension):
 
 1. ``hi`` and ``lo`` are the largest and smallest ``v[k][a]`` over the valid
    keys ``k`` of the group, exact, in the order of Floating-point operations
-   (-0 below +0). Keys past the key length take no part. A non-finite element
-   of a valid key reads as +0 and sets the non-finite flag. The lanes of an
-   inactive head half read +0 on every key. A group without a valid key has
-   ``hi = lo = +0``.
+   (-0 below +0). Keys past the key length take no part. A subnormal element
+   reads as a zero of its sign, and a non-finite element of a valid key reads
+   as +0 and sets the non-finite flag. The lanes of an inactive head half
+   read +0 on every key. A group without a valid key has ``hi = lo = +0``.
 2. ``mid = bf16(add(mul(hi, 0.5), mul(lo, 0.5)))``. Halving first keeps the
    sum finite for any two BF16 values.
 3. ``amax = max(|sub(hi, mid)|, |sub(lo, mid)|)``. ``sub`` is monotone in its
