@@ -367,7 +367,9 @@ total                                             23     15 beats
   the item's kind and head dimension.
 * The exponent-255 report stays at the masking register. A rounding
   overflow raises the same non-finite report, with the item's tag, when its
-  beat leaves the rotation.
+  beat leaves the rotation. The two sources can fire in one cycle for
+  different tags, so the report to ``cit_cmd`` becomes one bit per job tag
+  (``kvq_cmd_nonfinite[t]``) in place of a valid and a tag.
 
 The rotation never stalls. It lies on the path from a read to its push into
 the input FIFO, which the read credit covers, so beats of a draining tag flow
