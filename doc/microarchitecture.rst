@@ -412,8 +412,9 @@ Slot layout with middles
 The middle of lane ``l`` and key group ``K`` is field ``(l%8)*2 + K`` of word
 ``416 + l/8`` of the KV slot, the layout of the V scales. At ``kw = 64`` the
 fields of key group 1 are 0. The KV slot grows from 416 to 432 words, and 31
-of them no longer fit: 2,048 staging, 1,152 Q and 13,392 KV words make 16,592
-of the 16,384. The buffer therefore holds 30 KV slots (16,160 words used):
+of them no longer fit, because 2,048 staging, 1,152 Q and 13,392 KV words
+make 16,592 of the 16,384. The buffer therefore holds 30 KV slots (16,160
+words used):
 
 =========== ====== ===== ==========================================================
 class       count  words contents
