@@ -234,3 +234,84 @@ the requirements and those sections. The faults found, and what was done:
      - A job end or response accepted in the abort's cycle counts as before
        it.
      - ``abort_race``.
+
+Review of the rotation and V middles
+------------------------------------
+
+Numerics, Rotation and V middles, with its placement in Microarchitecture and
+its pre-check in Error bound, was reviewed before any RTL by a reviewer who got
+only the requirements and those sections. The scheme is not built, so the fix
+column says what the specification must say, and the tests are to be written
+with the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - M1
+     - ``u = mul(i2f(c), sp)`` cannot start once ``sp`` is rounded. The codes
+       that make up ``c`` need ``inv`` from the 13-cycle reciprocal, and ``c``
+       is complete only after the last chunk of the key group has passed the
+       adder tree and the accumulator. P rows therefore leave later than
+       stated, by at least that sum and an FP32 multiply, and a scheduler
+       built on the stated latency reads the P word before ``u`` is in it.
+     - medium
+     - State the longer P latency, or keep ``c`` (14 bits) in the P word in
+       place of ``u`` and form ``u`` in the FMCU beside ``mul(sp, sv)``.
+       ``u`` is exact (``c`` is 0, or at least 1 with ``sp`` normal), so the
+       bits do not change.
+     - None yet. ``test-pquant`` must check the P row latency, and
+       ``test-fmcu`` must issue PV at the earliest cycle after P.
+   * - M2
+     - At ``kw = 64`` the quantizer text reads an empty key half as
+       ``hi = lo = +0`` and then merges the halves. With a key length of 80
+       at g = 64, keys 64 to 79 of one lane between 1.0 and 2.0 and key half
+       1 empty, Numerics gives ``mid = 1.5`` and ``sv = 0.0713``, while the
+       merge gives ``lo = +0``, ``mid = 1.0`` and ``sv = 0.1426``, so every
+       code of the lane differs.
+     - medium
+     - The merge takes the larger ``hi`` and the smaller ``lo`` of the two
+       halves as stored (-inf and +inf when empty), and only the merged group
+       is read as +0 when ``hi`` is below ``lo``.
+     - None yet. A bit-exact top-level case with the last tile holding 1 to
+       32 keys at g = 64 and g = 128.
+   * - M3
+     - ``t`` and ``w`` can overflow with opposite signs although their sum is
+       small. A lane of a 64-key group with key 0 at -0x7F7F and keys 1 to 63
+       at +0, and a query with p = 1 on keys 1 to 63, gives ``mid =
+       -1.69e38``, ``n = 112,014``, ``c = 16,002``, ``t = +inf``, ``w =
+       -inf`` and a NaN output from finite inputs, with no non-finite flag.
+       The plain scheme gives 0. It starts near 2^123 (at 2^122 both terms
+       are still finite).
+     - low
+     - Take ``mid = +0`` when the larger of ``|hi|`` and ``|lo|`` is 2^120 or
+       more. The group then codes as in the plain scheme, and ``t``, ``w``
+       and their sum stay below 2^127.
+     - None yet. A model case in the V preparation set with the group above.
+   * - M4
+     - A key of an edge tile that lies outside the grid (W = 6 with (1,8,8)
+       tiles, keys 6 and 7 of every tile row) is masked but not past the key
+       length. V middles step 5 codes only valid keys and keys past the key
+       length, and as a masked zero it would code ``rint(-mid * inv)`` (-7
+       at ``mid = 1.5``), while the quantizer forces 0 from the row-valid bit.
+       The output is unchanged because its P code is 0, but the slot contents
+       differ in a bit-exact check.
+     - low
+     - State the V steps for every invalid key of the tile, past the key
+       length or outside the grid. It takes no part in ``hi`` and ``lo`` and
+       codes 0.
+     - None yet. ``window_edges`` with the slot contents compared to the
+       model.
+   * - M5
+     - The input FIFO is said to grow by the rotation's 23 cycles, from 48
+       to 72 entries, but 48 and 23 make 71. The cost table gives 24 entries
+       against 23 cycles.
+     - low
+     - Give 71 entries, or the reason for the 24th, once.
+     - None yet. The quantizer's bound checker on FIFO occupancy at one read
+       per cycle.
