@@ -436,18 +436,26 @@ Core
 * The intake copies the middle words into the local V buffer beside the V
   scales, 16 more words per tile buffer and 432 slot reads per post.
 * ``cit_pquant`` adds a 16-code adder tree per chunk and a 14-bit accumulator
-  per key group for ``c``, and one FP32 multiplier for ``u``, which starts
-  once ``sp`` has been rounded and runs beside the 13-cycle reciprocal, so P
-  rows leave at the same latency. ``u`` is written with ``sp``, and the P
-  buffer word of a row half grows from 544 to 608 bits.
-* In ``cit_fmcu_dpu`` a PV operation takes ``u`` with the P row (beside
+  per key group for ``c``. The codes need ``inv``, so ``c`` is complete only
+  after the row's last chunk has been coded. The tree and the accumulator
+  take one stage after the codes, and a P row half leaves one cycle later
+  than in the plain scheme, with ``c`` of both key groups in its word (``c``
+  of key group 1 is 0 at ``kw = 64``). PV of a row group starts from the P
+  buffer's count of finished row groups (Query halves), so the scheduler
+  needs no latency figure for it. The P buffer word of a row half grows from
+  544 to 572 bits (512 bits of codes, two BF16 scales and two 14-bit sums),
+  which still fits the nine 64-bit macro columns of the present P buffer.
+* In ``cit_fmcu_dpu`` a PV operation takes ``c`` with the P row (beside
   ``sp``) and ``mid`` with the V lanes (beside ``sv``). Each group term gets
-  a multiplier for ``w`` (24-bit by 8-bit significands) beside the term
-  multiplier and an FP32 adder for ``add(t, w)`` ahead of the group adder
-  tree, so 4 of each per DPU and 32 per core. The adder makes the FMCU 2
-  cycles longer, from 12 to 14. QK passes that stage as a delay rather than
-  through the adder, because ``add(-0, +0)`` would turn a -0 score into +0,
-  and the scheduler takes 14 as the FMCU latency of both operations.
+  a multiplier for ``u`` (14-bit by 8-bit significands, exact, no rounding)
+  beside the one for ``mul(sp, sv)``, a multiplier for ``w`` (22-bit by 8-bit
+  significands, rounded) beside the term multiplier, and an FP32 adder for
+  ``add(t, w)`` ahead of the group adder tree, so 4 of each per DPU and 32
+  per core. ``u`` is ready with ``mul(sp, sv)``, so forming it in PV adds no
+  cycle. The adder makes the FMCU 2 cycles longer, from 12 to 14. QK
+  passes that stage as a delay rather than through the adder, because
+  ``add(-0, +0)`` would turn a -0 score into +0, and the scheduler takes 14
+  as the FMCU latency of both operations.
 
 Cost
 ~~~~
@@ -465,9 +473,10 @@ lane stage                       ``cit_kvq``    2 cycles, 16 FP32 subtractors,
 V item write-out                 ``cit_kvq``    16 words and cycles
 KV slot                          ``cit_gbuf``   16 words, one KV slot fewer
 local V buffer                   core           16 words per tile buffer
-P buffer                         core           64 bits per row half, 32,768 bits
+P buffer                         core           28 bits per row half, 14,336 bits,
+                                                same macros
 P code sums                      core           adder tree, 14-bit accumulators,
-                                                one FP32 multiplier
-PV group terms                   core           32 multipliers, 32 FP32 adders,
-                                                FMCU latency 12 to 14
+                                                P rows 1 cycle later
+PV group terms                   core           32 ``u`` and 32 ``w`` multipliers,
+                                                32 FP32 adders, FMCU latency 12 to 14
 ================================ ============== ======================================

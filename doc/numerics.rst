@@ -405,7 +405,8 @@ tile's one key group takes its 36 valid keys.
 P code sums and PV
 ~~~~~~~~~~~~~~~~~~
 
-The P quantizer forms, per query row, head half and key group:
+The P quantizer forms, per query row, head half and key group, the sum of
+the P codes, and PV forms ``u`` from it:
 
 .. code-block:: text
 
@@ -414,8 +415,13 @@ The P quantizer forms, per query row, head half and key group:
 
 ``c`` is at most 8,160 at ``kw = 32`` and 16,320 at ``kw = 64``. A key past
 the key length has ``p = +0`` and code 0 (Online softmax), so it adds nothing,
-and the sums of one head half never see the other half's keys. ``u`` has at
-most 22 significant bits, so ``mul`` is exact unless it underflows.
+and the sums of one head half never see the other half's keys. ``c`` is kept
+in the P word beside ``sp``, and ``u`` is formed in PV (Microarchitecture,
+Rotation and V middles). ``u`` is exact, so where it is formed does not change
+its bits: ``c`` has at most 14 significant bits and ``sp`` 8, ``c = 0`` gives
++0, and ``c >= 1`` needs a non-zero ``sp``, which is normal, so ``u`` never
+underflows. Every ``p`` is at most 1.0, so ``sp`` is at most
+``bf16(CINV) = 2^-8 * 129/128`` and ``u`` is below 65.
 
 The group term of Output update becomes:
 
