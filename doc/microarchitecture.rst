@@ -386,13 +386,17 @@ V middles in the quantizer
   lane in place of the 15-bit max-abs, as BF16 compared in sign-magnitude
   order. They are cleared to ``0xFF80`` and ``0x7F80`` (-inf and +inf). No
   landed element holds either, because a non-finite element lands as +0, so
-  a lane that saw no key shows ``hi`` below ``lo`` and is read as
-  ``hi = lo = +0``. Keys past the key length are never fetched, so they never
-  enter.
-* Each of the V preparation's 256 steps merges the two key halves when
-  ``kw = 64``, forms ``mid`` (two exponent decrements, one FP32 adder and a
-  BF16 rounding) and then ``amax`` (two FP32 subtractors and a magnitude
-  compare) ahead of the scale and reciprocal pipeline. This adds 6 cycles to
+  a half that saw no key keeps ``hi`` below ``lo``. Keys past the key length
+  are never fetched, so they never enter.
+* Each of the V preparation's 256 steps first takes the group's ``hi`` and
+  ``lo``. At ``kw = 32`` they are those of the group's key half. At
+  ``kw = 64`` the two halves merge as stored: ``hi`` is the larger of the two
+  ``hi`` and ``lo`` the smaller of the two ``lo``, so an empty half (-inf and
+  +inf) takes no part. Only then is a group with ``hi`` below ``lo``, which
+  saw no key in either half, read as ``hi = lo = +0``. The step then forms
+  ``mid`` (two exponent decrements, one FP32 adder and a BF16 rounding) and
+  ``amax`` (two FP32 subtractors and a magnitude compare) ahead of the scale
+  and reciprocal pipeline. This adds 6 cycles to
   the preparation. A middle RAM beside the inverse RAM (16 entries of 16
   BF16, same address) feeds the lanes, and a RAM of 16 middle words feeds the
   write-out.
