@@ -463,7 +463,8 @@ exponent with the magnitudes truncated, transformed exactly in integers and
 rounded once to BF16, nearest even, with the exponent offsets 2^-3 and 2^-4.
 ``v-group`` takes the middle as ``bf16(add(mul(hi, 0.5), mul(lo, 0.5)))``,
 which gives the same bits as the first round's ``(max + min) / 2`` on these
-inputs. Every token of the generator is valid, so no key is masked. The rest
+inputs, and as +0 when the larger of ``|hi|`` and ``|lo|`` is 2^120 or more,
+which no element of these inputs reaches (the largest is below 32). Every token of the generator is valid, so no key is masked. The rest
 is the float pre-check of this section, with the reciprocal a float32
 division.
 
@@ -482,7 +483,8 @@ rot-qk-fixed + v-group         5.16 / 4.74  5.65 / 5.21  4.38 / 4.14  4.83 / 4.5
 
 At d = 64, g = 128 gives the groups of g = 64 (Numerics, Groups), so it is
 not listed. The block fixed-point rotation moves the worst head by 0.04% at
-most against the float64 rotation, and the means do not move.
+most against the float64 rotation, and the means do not move. The run after
+the 2^120 bound on the middle was added gave the same figures.
 
 ``python3 scripts/precheck_quant.py --terms rot-qk-fixed+v-group`` quantizes
 one tensor at a time (about two minutes), worst head in percent:

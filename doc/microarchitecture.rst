@@ -394,7 +394,8 @@ V middles in the quantizer
   ``hi`` and ``lo`` the smaller of the two ``lo``, so an empty half (-inf and
   +inf) takes no part. Only then is a group with ``hi`` below ``lo``, which
   saw no key in either half, read as ``hi = lo = +0``. The step then forms
-  ``mid`` (two exponent decrements, one FP32 adder and a BF16 rounding) and
+  ``mid`` (two exponent decrements, one FP32 adder and a BF16 rounding, and
+  +0 when the exponent field of ``hi`` or ``lo`` is 247 or more) and
   ``amax`` (two FP32 subtractors and a magnitude compare) ahead of the scale
   and reciprocal pipeline. This adds 6 cycles to
   the preparation. A middle RAM beside the inverse RAM (16 entries of 16

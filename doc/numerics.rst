@@ -379,8 +379,9 @@ keys, so one or two key groups per tile at either head dimension):
    reads as a zero of its sign, and a non-finite element of a valid key reads
    as +0 and sets the non-finite flag. The lanes of an inactive head half
    read +0 on every key. A group without a valid key has ``hi = lo = +0``.
-2. ``mid = bf16(add(mul(hi, 0.5), mul(lo, 0.5)))``. Halving first keeps the
-   sum finite for any two BF16 values.
+2. If the larger of ``|hi|`` and ``|lo|`` is 2^120 or more (a BF16 exponent
+   field of 247 or more), ``mid = +0``. Otherwise
+   ``mid = bf16(add(mul(hi, 0.5), mul(lo, 0.5)))``.
 3. ``amax = max(|sub(hi, mid)|, |sub(lo, mid)|)``. ``sub`` is monotone in its
    first operand, so this is the largest ``|x'|`` of step 5 and needs no
    second pass over the group. It still holds when ``mul`` has flushed a tiny
@@ -393,8 +394,11 @@ keys, so one or two key groups per tile at either head dimension):
    codes 0.
 
 ``mid`` is kept as BF16 beside ``sv`` (Microarchitecture, Rotation and V
-middles). A group whose elements all equal ``v`` has ``mid = v`` whenever
-``|v| >= 2^-125``, with scale 0 and codes 0, so it comes back exactly.
+middles). With ``mid = +0`` steps 3 to 5 are those of Group quantization, so
+a group at 2^120 or more gets the scale and codes of the plain scheme. A
+group whose elements all equal ``v`` has ``mid = v`` whenever
+``2^-125 <= |v| < 2^120``, with scale 0 and codes 0, so it comes back
+exactly.
 
 As an example of a partial tile, take a key length of 100 at g = 32. The
 second tile holds keys 64 to 99. Its key group 0 has 32 valid keys and its
@@ -438,6 +442,17 @@ unchanged. In real arithmetic ``sum over k of pq[k] * sp * (vq[k] * sv +
 mid) = n * sp * sv + c * sp * mid``, so the middle returns exactly for the
 quantized P and needs no correction after the division by ``l``. With
 ``mid = +0`` the term is ``t[K]``, except that a -0 becomes +0.
+
+The bound of step 2 keeps ``t`` and ``w`` finite where they have opposite
+signs. With ``u`` below 65 and every ``|x|`` and ``|mid|`` of the group
+below 2^120, ``|w|`` is at most ``u * 2^120``, ``|t|`` at most about
+``7 * u * sv``, which is about ``u * 2^120``, and ``t + w`` lies within half
+a V step per key of the ``p``-weighted sum of the group's elements. So
+``t``, ``w`` and ``v`` stay below 2^127, and ``pv`` is finite. Without the
+bound, a group with one element at -3.4e38 and the others at +0, and a row
+with ``p = 1`` on the others and 0 on that one, gives ``t = +inf`` and
+``w = -inf``, and ``v`` is NaN where the plain scheme gives 0. A group at
+2^120 or more has ``w = +0`` and overflows only where the plain scheme does.
 
 At d = 64 with an odd head count the masked half has ``n = 0``, ``sv = 0`` and
 ``mid = +0`` on every lane, so ``v`` is +0 there and its rows are never

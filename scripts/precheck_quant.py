@@ -274,15 +274,21 @@ def prepare(q, k, v, prep, lane_group):
     return q, k, v, back
 
 
+MIDDLE_LIMIT = F32(2.0**120)  # Numerics, V group middles, step 2
+
+
 def value_middles(v, prep, key_group):
     """Per lane and key group vector taken from V and returned through the P code sums, or None."""
     tokens, d = v.shape
     if "v-group" in prep:
         grouped = v.T.reshape(d, tokens // key_group, key_group)
+        high = grouped.max(axis=-1)
+        low = grouped.min(axis=-1)
         # halves first, so that the sum cannot overflow
-        high = (grouped.max(axis=-1) * F32(0.5)).astype(F32)
-        low = (grouped.min(axis=-1) * F32(0.5)).astype(F32)
-        return bf16((high + low).astype(F32))
+        middle = bf16(((high * F32(0.5)).astype(F32) + (low * F32(0.5)).astype(F32)).astype(F32))
+        # a group at MIDDLE_LIMIT or more keeps no middle, so that PV cannot overflow with opposite signs
+        large = np.maximum(np.abs(high), np.abs(low)) >= MIDDLE_LIMIT
+        return np.where(large, F32(0.0), middle).astype(F32)
     if "v-tile" in prep:
         tiles = v.T.reshape(d, tokens // TILE_KEYS, TILE_KEYS).mean(axis=-1, dtype=np.float64).astype(F32)
         return np.repeat(bf16(tiles), TILE_KEYS // key_group, axis=1)
