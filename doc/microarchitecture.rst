@@ -386,8 +386,9 @@ V middles in the quantizer
   lane in place of the 15-bit max-abs, as BF16 compared in sign-magnitude
   order. They are cleared to ``0xFF80`` and ``0x7F80`` (-inf and +inf). No
   landed element holds either, because a non-finite element lands as +0, so
-  a half that saw no key keeps ``hi`` below ``lo``. Keys past the key length
-  are never fetched, so they never enter.
+  a half that saw no key keeps ``hi`` below ``lo``. Invalid keys, past the
+  key length or past the valid tokens of a windowed tile, are never fetched
+  (Traversal), so they never enter.
 * Each of the V preparation's 256 steps first takes the group's ``hi`` and
   ``lo``. At ``kw = 32`` they are those of the group's key half. At
   ``kw = 64`` the two halves merge as stored: ``hi`` is the larger of the two
@@ -397,16 +398,18 @@ V middles in the quantizer
   ``mid`` (two exponent decrements, one FP32 adder and a BF16 rounding, and
   +0 when the exponent field of ``hi`` or ``lo`` is 247 or more) and
   ``amax`` (two FP32 subtractors and a magnitude compare) ahead of the scale
-  and reciprocal pipeline. This adds 6 cycles to
-  the preparation. A middle RAM beside the inverse RAM (16 entries of 16
-  BF16, same address) feeds the lanes, and a RAM of 16 middle words feeds the
-  write-out.
+  and reciprocal pipeline. This adds 6 cycles to the preparation. A middle
+  RAM beside the inverse RAM (16 entries of 16 BF16, same address) feeds the
+  lanes, and a RAM of 16 middle words feeds the write-out.
 * The lane stage gets 16 FP32 subtractors for ``sub(x, mid)`` ahead of the
   multipliers. Q and K beats pass it as a 2-cycle delay so that the lanes
   keep one latency. The write credit then counts two more beats in the
   lanes, so the write queue grows by two entries (``WRITE_DEPTH`` from 14 to
-  16) to keep its present slack for stalled writes. A key past the key length
-  has its codes forced to 0 after the clamp, from the beat's row-valid bit.
+  16) to keep its present slack for stalled writes. Every invalid key has its
+  codes forced to 0 after the clamp, from the beat's row-valid bit, which the
+  work item clears for each row past its valid rows in dense and windowed
+  jobs alike. Without it the masked zero would code
+  ``rint(mul(sub(+0, mid), inv))``.
 * The corner turn writes the 16 middle words after the 16 V scale words, so
   a V item writes 160 words instead of 144 and the quantizer's service per
   KV tile grows by 16 cycles.

@@ -370,12 +370,16 @@ the active head into the masked half and mix the two heads of every pair.
 V group middles
 ~~~~~~~~~~~~~~~
 
-For each lane ``a`` and key group ``K`` of a V tile (``kw = min(g, 64)``
-keys, so one or two key groups per tile at either head dimension):
+The steps below run for each lane ``a`` and key group ``K`` of a V tile
+(``kw = min(g, 64)`` keys, so one or two key groups per tile at either head
+dimension). A key of
+the tile is invalid when it is past the key length or, in a windowed job, when
+its row is at or past the tile's ``vt * vh * vw`` valid tokens (Traversal,
+Tiles). Every other key is valid.
 
 1. ``hi`` and ``lo`` are the largest and smallest ``v[k][a]`` over the valid
    keys ``k`` of the group, exact, in the order of Floating-point operations
-   (-0 below +0). Keys past the key length take no part. A subnormal element
+   (-0 below +0). Invalid keys take no part. A subnormal element
    reads as a zero of its sign, and a non-finite element of a valid key reads
    as +0 and sets the non-finite flag. The lanes of an inactive head half
    read +0 on every key. A group without a valid key has ``hi = lo = +0``.
@@ -390,8 +394,8 @@ keys, so one or two key groups per tile at either head dimension):
    code of the group is 0.
 5. Otherwise ``inv = recip(s)``. A valid key codes
    ``clamp(rint(mul(sub(x, mid), inv)), -7, 7)``, where ``x`` is its BF16
-   element widened to FP32 (+0 if non-finite). A key past the key length
-   codes 0.
+   element widened to FP32 (+0 if non-finite). An invalid key codes 0,
+   whatever ``mid`` is.
 
 ``mid`` is kept as BF16 beside ``sv`` (Microarchitecture, Rotation and V
 middles). With ``mid = +0`` steps 3 to 5 are those of Group quantization, so
@@ -404,7 +408,10 @@ As an example of a partial tile, take a key length of 100 at g = 32. The
 second tile holds keys 64 to 99. Its key group 0 has 32 valid keys and its
 key group 1 has four (keys 96 to 99), so ``hi`` and ``lo`` of group 1 come
 from those four and its other 28 keys code 0. At g = 64 and g = 128 the
-tile's one key group takes its 36 valid keys.
+tile's one key group takes its 36 valid keys. A windowed edge tile is masked
+the same way: with (1,8,8) tiles on a grid with W = 6, a tile of full height
+holds 48 valid tokens in rows 0 to 47, and rows 48 to 63 take no part in
+``hi`` and ``lo`` and code 0.
 
 P code sums and PV
 ~~~~~~~~~~~~~~~~~~
@@ -417,8 +424,8 @@ the P codes, and PV forms ``u`` from it:
    c[K] = sum over keys k in K of pq[k]        (exact, unsigned, 14 bits)
    u[K] = mul(i2f(c[K]), sp[K])
 
-``c`` is at most 8,160 at ``kw = 32`` and 16,320 at ``kw = 64``. A key past
-the key length has ``p = +0`` and code 0 (Online softmax), so it adds nothing,
+``c`` is at most 8,160 at ``kw = 32`` and 16,320 at ``kw = 64``. An invalid
+key has ``p = +0`` and code 0 (Online softmax), so it adds nothing,
 and the sums of one head half never see the other half's keys. ``c`` is kept
 in the P word beside ``sp``, and ``u`` is formed in PV (Microarchitecture,
 Rotation and V middles). ``u`` is exact, so where it is formed does not change
