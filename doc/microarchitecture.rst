@@ -373,10 +373,12 @@ total                                             23     15 beats
 
 The rotation never stalls. It lies on the path from a read to its push into
 the input FIFO, which the read credit covers, so beats of a draining tag flow
-through it and are dropped at the write as before. The credit counts every
-beat on that path, so the FIFO grows by the rotation's 23 cycles, from 48
-to 72 entries (``DATA_DEPTH``), to keep one read per cycle. The row max-abs
-path, the scale FIFO and the lane quantizers take rotated BF16 beats and are
+through it and are dropped at the write as before. The read credit counts
+every beat from its read until it leaves the input FIFO, so at one read per
+cycle the rotation's 23 cycles hold 23 more beats, and the FIFO
+(``DATA_DEPTH``) grows by as many entries, from 48 to 71. Its RAM then maps
+to the 128-word macros (Implementation, RAM mapping). The row max-abs path,
+the scale FIFO and the lane quantizers take rotated BF16 beats and are
 unchanged.
 
 V middles in the quantizer
@@ -471,8 +473,8 @@ Cost
 ================================ ============== ======================================
 item                             unit           added
 ================================ ============== ======================================
-read to input FIFO               ``cit_kvq``    23 cycles
-input FIFO                       ``cit_kvq``    24 entries (48 to 72)
+rotation                         ``cit_kvq``    23 cycles from read to input FIFO,
+                                                23 FIFO entries (48 to 71)
 row buffer and delay lines       ``cit_kvq``    2,048 and 1,968 flops
 V ``hi`` and ``lo``              ``cit_kvq``    32,768 flops in place of 15,360
 V preparation                    ``cit_kvq``    6 cycles, 2 RAMs of 16 x 256 bits
