@@ -241,8 +241,8 @@ Review of the rotation and V middles
 Numerics, Rotation and V middles, with its placement in Microarchitecture and
 its pre-check in Error bound, was reviewed before any RTL by a reviewer who got
 only the requirements and those sections. The scheme is not built, so the fix
-column says what the specification must say, and the tests are to be written
-with the RTL.
+column says what the specification now states, and the tests are to be
+written with the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -261,10 +261,15 @@ with the RTL.
        stated, by at least that sum and an FP32 multiply, and a scheduler
        built on the stated latency reads the P word before ``u`` is in it.
      - medium
-     - State the longer P latency, or keep ``c`` (14 bits) in the P word in
-       place of ``u`` and form ``u`` in the FMCU beside ``mul(sp, sv)``.
-       ``u`` is exact (``c`` is 0, or at least 1 with ``sp`` normal), so the
-       bits do not change.
+     - The P word of a row half keeps ``c`` of both key groups (14 bits
+       each) in place of ``u``, so it grows from 544 to 572 bits and still
+       fits the present nine macro columns. The FMCU forms ``u`` beside
+       ``mul(sp, sv)``, which adds no cycle, and ``u`` is exact (below 65,
+       and never subnormal), so its bits do not depend on where it is
+       formed. The code sum takes one stage after the last chunk's codes, so
+       a P row half leaves one cycle later than in the plain scheme. PV
+       starts from the P buffer's count of finished row groups, so no
+       scheduler latency changes, and the FMCU latency stays 14.
      - None yet. ``test-pquant`` must check the P row latency, and
        ``test-fmcu`` must issue PV at the earliest cycle after P.
    * - M2
@@ -275,9 +280,10 @@ with the RTL.
        merge gives ``lo = +0``, ``mid = 1.0`` and ``sv = 0.1426``, so every
        code of the lane differs.
      - medium
-     - The merge takes the larger ``hi`` and the smaller ``lo`` of the two
-       halves as stored (-inf and +inf when empty), and only the merged group
-       is read as +0 when ``hi`` is below ``lo``.
+     - At ``kw = 64`` the V preparation merges the two key halves as stored,
+       the larger ``hi`` and the smaller ``lo``, so an empty half (-inf and
+       +inf) takes no part. Only a merged group with ``hi`` below ``lo`` is
+       read as ``hi = lo = +0``, which gives the group of Numerics.
      - None yet. A bit-exact top-level case with the last tile holding 1 to
        32 keys at g = 64 and g = 128.
    * - M3
@@ -289,9 +295,13 @@ with the RTL.
        The plain scheme gives 0. It starts near 2^123 (at 2^122 both terms
        are still finite).
      - low
-     - Take ``mid = +0`` when the larger of ``|hi|`` and ``|lo|`` is 2^120 or
-       more. The group then codes as in the plain scheme, and ``t``, ``w``
-       and their sum stay below 2^127.
+     - ``mid = +0`` when the larger of ``|hi|`` and ``|lo|`` is 2^120 or
+       more (a BF16 exponent field of 247 or more). Such a group gets the
+       scale and codes of the plain scheme and ``w = +0``. Below the bound,
+       ``u`` below 65 keeps ``|t|`` and ``|w|`` at about ``u * 2^120`` at
+       most and ``t + w`` near the weighted sum of the group, so all three
+       stay below 2^127 and the sum of two groups is finite. The pre-check
+       applies the bound, and its figures did not change.
      - None yet. A model case in the V preparation set with the group above.
    * - M4
      - A key of an edge tile that lies outside the grid (W = 6 with (1,8,8)
@@ -302,9 +312,12 @@ with the RTL.
        The output is unchanged because its P code is 0, but the slot contents
        differ in a bit-exact check.
      - low
-     - State the V steps for every invalid key of the tile, past the key
-       length or outside the grid. It takes no part in ``hi`` and ``lo`` and
-       codes 0.
+     - Numerics calls a key of a V tile invalid when it is past the key
+       length or, in a windowed job, at or past the tile's valid tokens. It
+       takes no part in ``hi`` and ``lo`` and codes 0 whatever ``mid`` is,
+       and the quantizer forces its codes to 0 from the row-valid bit in
+       both modes. Valid tokens fill the first rows of a tile (Traversal,
+       Tiles), so in the example the masked keys are rows 48 to 63.
      - None yet. ``window_edges`` with the slot contents compared to the
        model.
    * - M5
@@ -312,6 +325,8 @@ with the RTL.
        to 72 entries, but 48 and 23 make 71. The cost table gives 24 entries
        against 23 cycles.
      - low
-     - Give 71 entries, or the reason for the 24th, once.
+     - The read credit counts every beat from its read until it leaves the
+       FIFO, so the rotation's 23 cycles add 23 entries, from 48 to 71. The
+       text states this once, and the cost table gives the same 23 entries.
      - None yet. The quantizer's bound checker on FIFO occupancy at one read
        per cycle.
