@@ -436,9 +436,9 @@ We specify ``rot-qk + v-group`` in Numerics, Rotation and V middles. It gives
 most of what any combination gives for the least hardware: a Walsh-Hadamard
 transform of every Q and K row in the quantizer, a max and min per V group in
 place of the max-abs, one more BF16 word per V group, a sum of the P codes per
-group and one multiply and add per group term of PV. It takes the place of
-``q-smooth75 + v-group``, whose Q-to-K factors only move the lane spread that
-the rotation removes. With the rotation the worst head falls to 5.66%
+group and two small multiplies and an add per group term of PV. It takes the
+place of ``q-smooth75 + v-group``, whose Q-to-K factors only move the lane
+spread that the rotation removes. With the rotation the worst head falls to 5.66%
 against 7.01%, and adding the factors to it makes the worst head slightly
 worse in four of the five configurations.
 
@@ -464,9 +464,9 @@ rounded once to BF16, nearest even, with the exponent offsets 2^-3 and 2^-4.
 ``v-group`` takes the middle as ``bf16(add(mul(hi, 0.5), mul(lo, 0.5)))``,
 which gives the same bits as the first round's ``(max + min) / 2`` on these
 inputs, and as +0 when the larger of ``|hi|`` and ``|lo|`` is 2^120 or more,
-which no element of these inputs reaches (the largest is below 32). Every token of the generator is valid, so no key is masked. The rest
-is the float pre-check of this section, with the reciprocal a float32
-division.
+which no element of these inputs reaches (the largest is below 32). Every
+token of the generator is valid, so no key is masked. The rest is the float
+pre-check of this section, with the reciprocal a float32 division.
 
 The command is ``python3 scripts/precheck_quant.py --smoothing none
 rot-qk+v-group rot-qk-fixed+v-group`` (NumPy only, about a minute on two

@@ -372,10 +372,9 @@ V group middles
 
 The steps below run for each lane ``a`` and key group ``K`` of a V tile
 (``kw = min(g, 64)`` keys, so one or two key groups per tile at either head
-dimension). A key of
-the tile is invalid when it is past the key length or, in a windowed job, when
-its row is at or past the tile's ``vt * vh * vw`` valid tokens (Traversal,
-Tiles). Every other key is valid.
+dimension). A key of the tile is invalid when it is past the key length or,
+in a windowed job, when its row is at or past the tile's ``vt * vh * vw``
+valid tokens (Traversal, Tiles). Every other key is valid.
 
 1. ``hi`` and ``lo`` are the largest and smallest ``v[k][a]`` over the valid
    keys ``k`` of the group, exact, in the order of Floating-point operations
@@ -425,14 +424,15 @@ the P codes, and PV forms ``u`` from it:
    u[K] = mul(i2f(c[K]), sp[K])
 
 ``c`` is at most 8,160 at ``kw = 32`` and 16,320 at ``kw = 64``. An invalid
-key has ``p = +0`` and code 0 (Online softmax), so it adds nothing,
-and the sums of one head half never see the other half's keys. ``c`` is kept
-in the P word beside ``sp``, and ``u`` is formed in PV (Microarchitecture,
-Rotation and V middles). ``u`` is exact, so where it is formed does not change
-its bits: ``c`` has at most 14 significant bits and ``sp`` 8, ``c = 0`` gives
-+0, and ``c >= 1`` needs a non-zero ``sp``, which is normal, so ``u`` never
-underflows. Every ``p`` is at most 1.0, so ``sp`` is at most
-``bf16(CINV) = 2^-8 * 129/128`` and ``u`` is below 65.
+key has ``p = +0`` and code 0 (Online softmax), so it adds nothing, and the
+sums of one head half never see the other half's keys. ``c`` is kept in the
+P word beside ``sp``, and ``u`` is formed in PV (Microarchitecture, Rotation
+and V middles). ``u`` is exact, so where it is formed does not change its
+bits: ``c`` has at most 14 significant bits and ``sp`` 8, ``c = 0`` gives +0,
+and ``c >= 1`` needs a non-zero ``sp``, which is normal, so ``u`` never
+underflows. Every finite ``p`` is at most 1.0 (a non-finite one counts as
+zero), so ``sp`` is at most ``bf16(CINV) = 2^-8 * 129/128`` and ``u`` is
+below 65.
 
 The group term of Output update becomes:
 
