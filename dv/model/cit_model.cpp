@@ -95,6 +95,17 @@ std::string descriptor_check(const Descriptor& descriptor, const ModelOptions& o
           (uint64_t(1) << 32)) {
     return "plane stride";
   }
+
+  // Last byte of each tensor, computed without wrap
+  constexpr uint64_t kAddressTop = uint64_t(1) << 40;
+  for (int index = 0; index < 4; ++index) {
+    const bool query_side = index == 0 || index == 3;
+    const uint64_t head_stride = query_side ? descriptor.q_head_stride() : descriptor.kv_head_stride();
+    const uint64_t length = query_side ? descriptor.query_tokens() : descriptor.key_tokens();
+    const uint64_t last_byte = descriptor.address(index) + (descriptor.heads() - 1) * head_stride +
+                               (length - 1) * descriptor.token_stride() + row_bytes - 1;
+    if (last_byte >= kAddressTop) return std::string(1, "QKVO"[index]) + " tensor end";
+  }
   if (descriptor.int8_output() && !options.int8_output_built) return "INT8 output";
   return "";
 }
@@ -707,9 +718,8 @@ JobResult run_job(const SparseMemory& memory, const Descriptor& descriptor,
         OutputRow out;
         out.token = token;
         out.head = unit.head[half];
-        out.address = (descriptor.address(3) + unit.head[half] * out_head_stride +
-                       token * descriptor.token_stride()) &
-                      SparseMemory::kAddressMask;
+        out.address = descriptor.address(3) + unit.head[half] * out_head_stride +
+                      token * descriptor.token_stride();
         if (int8_output) {
           const uint32_t inverse = fp_recip(state[half].l);
           uint32_t x[128];
@@ -762,8 +772,7 @@ static std::vector<AddressRange> tensor_ranges(const Descriptor& descriptor, int
   for (unsigned head = 0; head < descriptor.heads(); ++head) {
     for (uint64_t token = 0; token < length; ++token) {
       const uint64_t begin =
-          (descriptor.address(tensor) + head * head_stride + token * descriptor.token_stride()) &
-          SparseMemory::kAddressMask;
+          descriptor.address(tensor) + head * head_stride + token * descriptor.token_stride();
       if (!ranges.empty() && ranges.back().end == begin) {
         ranges.back().end += row_bytes;
       } else {

@@ -423,8 +423,82 @@ static void test_windowed_jobs() {
   }
 }
 
+// TENSOR END AT THE TOP OF THE ADDRESS SPACE
+static void test_tensor_end() {
+  constexpr uint64_t kTop = uint64_t(1) << 40;
+  ModelOptions every;
+  every.windowing_built = true;
+  every.int8_output_built = true;
+  const char* const reasons[4] = {"Q tensor end", "K tensor end", "V tensor end", "O tensor end"};
+  auto check = [](const std::string& name, const Descriptor& descriptor, const ModelOptions& options,
+                  const std::string& reason) {
+    const std::string seen = descriptor_check(descriptor, options);
+    if (seen == reason) return;
+    std::printf("FAIL %s: reason '%s' expected '%s'\n", name.c_str(), seen.c_str(), reason.c_str());
+    ++failures;
+  };
+
+  // Each tensor ends at 2^40 - 1, then one step of its base, head stride or length past it
+  for (int d : {64, 128}) {
+    for (int tensor = 0; tensor < 4; ++tensor) {
+      const bool query_side = tensor == 0 || tensor == 3;
+      const unsigned heads = d == 64 ? 3 : 2;
+      const unsigned query_length = 64;
+      const unsigned key_length = 130;
+      const uint64_t token_stride = 2 * d;
+      const uint64_t head_stride = 0x10100;
+      const unsigned length = query_side ? query_length : key_length;
+      Descriptor descriptor;
+      descriptor.set_dense(heads, d, 64, query_length, key_length);
+      descriptor.word[12] = static_cast<uint32_t>(token_stride);
+      descriptor.word[13] = descriptor.word[14] = static_cast<uint32_t>(head_stride);
+      for (int other = 0; other < 4; ++other) descriptor.set_address(other, 0x12'0000'0000ull + other * 0x100'0000ull);
+      const uint64_t edge = kTop - (heads - 1) * head_stride - (length - 1) * token_stride - 2 * d;
+      descriptor.set_address(tensor, edge);
+      const std::string name = std::string(reasons[tensor]) + " at d = " + std::to_string(d);
+      check(name + ", last byte 2^40 - 1", descriptor, every, "");
+
+      Descriptor base = descriptor;
+      base.set_address(tensor, edge + 256);
+      check(name + ", base 256 higher", base, every, reasons[tensor]);
+      Descriptor head = descriptor;
+      head.word[query_side ? 13 : 14] += 256;
+      check(name + ", head stride 256 larger", head, every, reasons[tensor]);
+      Descriptor token = descriptor;
+      token.set_dense(heads, d, 64, query_length + query_side, key_length + !query_side);
+      check(name + ", one more token", token, every, reasons[tensor]);
+      Descriptor one_head = descriptor;
+      one_head.word[0] = (one_head.word[0] & ~(0x7Fu << 8)) | (1u << 8);
+      check(name + ", one head", one_head, every, "");
+    }
+  }
+
+  // Terms whose sum passes 2^40 by far, so that a 40-bit sum would wrap below the base
+  Descriptor large;
+  large.set_dense(64, 128, 128, 32768, 64);
+  large.word[12] = 0xFFFF00u;
+  large.word[13] = large.word[14] = 0xFFFFFF00u;
+  for (int index = 0; index < 4; ++index) large.set_address(index, 0);
+  check("largest strides from address 0", large, every, "");
+  large.set_address(0, uint64_t(1) << 39);
+  check("largest strides from 2^39", large, every, "Q tensor end");
+
+  // Windowed mode takes T * H * W tokens and ignores the length fields
+  Descriptor window = windowed({2, 8, 8}, {0, 3, 3}, {2, 1, 1}, 1, 128);
+  for (int index = 0; index < 4; ++index) window.set_address(index, 0x12'0000'0000ull + index * 0x100'0000ull);
+  window.set_address(1, kTop - 128 * 256);
+  window.word[2] = 0xFFFFFFFFu;
+  check("windowed K ending at 2^40 - 1", window, every, "");
+  window.set_address(1, kTop - 127 * 256);
+  window.word[2] = 0;
+  check("windowed K one row past", window, every, "K tensor end");
+  ModelOptions none;
+  check("windowed K one row past without windowing", window, none, "windowed mode");
+}
+
 int main() {
   test_descriptor();
+  test_tensor_end();
   test_minimum_bytes();
   test_int8_rows();
   test_windowed_jobs();
