@@ -344,6 +344,22 @@ void test_errors(Harness& h) {
   if (h.reg_read(kRegStatus) & 2) h.fail("ring halted after a data bus error");
 }
 
+// Exactly one per-tag failed-record entry may be valid, and it must equal record and name job_id.
+// The entry is then cleared, and read back with check_clear.
+void expect_one_tag_record(Harness& h, uint32_t record, uint32_t job_id, bool check_clear) {
+  unsigned entries = 0;
+  for (uint32_t tag = 0; tag < 4; ++tag) {
+    const uint32_t entry = h.reg_read(0x080 + 8 * tag);
+    if (!(entry & 1)) continue;
+    ++entries;
+    if (entry != record) h.fail("FAILED_RECORD_" + std::to_string(tag) + " differs from FAILED_RECORD");
+    expect_register(h, 0x084 + 8 * tag, job_id, "FAILED_JOB_ID of the tag");
+    h.reg_write(0x080 + 8 * tag, 1);
+    if (check_clear) expect_register(h, 0x080 + 8 * tag, entry & ~1u, "FAILED_RECORD of the tag after W1C");
+  }
+  if (entries != 1) h.fail(std::to_string(entries) + " per-tag failed records valid, expected 1");
+}
+
 // Descriptor fetch error and completion write error: halt, head, failed record, restart
 void test_ring_halt(Harness& h) {
   start(h, 4);
@@ -390,17 +406,7 @@ void test_ring_halt(Harness& h) {
   expect_register(h, kRegFailedJobId, failed.descriptor.job_id(), "FAILED_JOB_ID");
 
   // Exactly one per-tag entry holds the failed record
-  unsigned entries = 0;
-  for (uint32_t tag = 0; tag < 4; ++tag) {
-    const uint32_t entry = h.reg_read(0x080 + 8 * tag);
-    if (!(entry & 1)) continue;
-    ++entries;
-    if (entry != want) h.fail("FAILED_RECORD_" + std::to_string(tag) + " differs from FAILED_RECORD");
-    expect_register(h, 0x084 + 8 * tag, failed.descriptor.job_id(), "FAILED_JOB_ID of the tag");
-    h.reg_write(0x080 + 8 * tag, 1);
-    expect_register(h, 0x080 + 8 * tag, entry & ~1u, "FAILED_RECORD of the tag after W1C");
-  }
-  if (entries != 1) h.fail(std::to_string(entries) + " per-tag failed records valid, expected 1");
+  expect_one_tag_record(h, want, failed.descriptor.job_id(), true);
   h.reg_write(kRegFailedRecord, 1);
   if (h.reg_read(kRegFailedRecord) & 1) h.fail("FAILED_RECORD valid bit not cleared by W1C");
   if (!(h.reg_read(kRegErrStatus) & 2)) h.fail("ERR_STATUS[1] not set by the record write error");
@@ -950,16 +956,7 @@ void test_bus_errors(Harness& h) {
     h.fail(text);
   }
   expect_register(h, kRegFailedJobId, failed.descriptor.job_id(), "FAILED_JOB_ID");
-  unsigned entries = 0;
-  for (uint32_t tag = 0; tag < 4; ++tag) {
-    const uint32_t entry = h.reg_read(0x080 + 8 * tag);
-    if (!(entry & 1)) continue;
-    ++entries;
-    if (entry != record) h.fail("FAILED_RECORD_" + std::to_string(tag) + " differs from FAILED_RECORD");
-    expect_register(h, 0x084 + 8 * tag, failed.descriptor.job_id(), "FAILED_JOB_ID of the tag");
-    h.reg_write(0x080 + 8 * tag, 1);
-  }
-  if (entries != 1) h.fail(std::to_string(entries) + " per-tag failed records valid, expected 1");
+  expect_one_tag_record(h, record, failed.descriptor.job_id(), false);
   expect_register(h, kRegErrStatus, 0xA, "ERR_STATUS after a record write error of a job with a data error");
   if ((h.reg_read(kRegIrqStatus) & 0xA) != 0xA) h.fail("IRQ_STATUS[1] or [3] not set");
   const unsigned head = h.reg_read(kRegRingHead);
