@@ -223,8 +223,17 @@ scale_corners     softmax scales of -0, 2^-149, the largest subnormal,     negat
 reset_writes      reset with output writes and records in flight, a write  reset under write traffic, first access
                   in the first cycle after it, a one-cycle reset with a
                   read waiting, then two jobs
-address_wrap      Q and O of a second head, then K rows within a head,     addresses modulo 2^40
-                  past the top of the 40-bit address space
+address_wrap      Q and O of a second head, then K rows within one head,   tensors ending at 2^40 - 1, addresses of a
+                  ending right below the top of the 40-bit address space.  second head
+                  Its tensors used to cross 2^40 and wrap to address 0,
+                  which now makes the descriptor invalid (address_range)
+address_range     Q, K, V and O in turn at d = 64 (3 heads) and d = 128,   last byte at 2^40 - 1 bit-exact, status 1
+                  each ending at 2^40 - 1 alone, then one step past it by  with ``ERR_STATUS[2]`` and
+                  its base, by its head stride alone and by one more       ``IRQ_STATUS[2]``, no data moved, next job
+                  token alone, followed by a valid job. A windowed O of    bit-exact, T * H * W as the windowed length
+                  T * H * W tokens ending at 2^40 - 1 and 256 bytes past
+                  it, with length fields that disagree, and the two
+                  tensors that address_wrap used to wrap
 abort_edges       abort of an invalid descriptor after its start, two      status 1 kept, tail excluded, pending bit
                   aborts of one queued job, an abort of the tail index,    cleared
                   then eight jobs that wrap the ring
@@ -241,9 +250,10 @@ perf_window       16x32x32 grid, (4,4,4) tiles, window (2,4,4), d = 128,   targe
 simulation, and runs every test above except ``long_query``, ``long_key``,
 ``perf`` and ``perf_window``, which ``make perf`` runs outside CI, and
 ``options_invalid``. ``make test-top-minimal`` runs smoke, shapes_d64,
-corners, errors, threshold, multipass, options_invalid, registers and
-descriptor_fields on the build with every option removed, where the model has
-no zero detector.
+corners, errors, threshold, multipass, options_invalid, registers,
+descriptor_fields and address_range on the build with every option removed,
+where the model has no zero detector and address_range leaves out its
+windowed job.
 
 Requirements against the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -309,8 +319,11 @@ windowed shapes and key sets   window tests, int8_window, bit-exact output and e
 INT8 output                    int8_output, int8_window   codes, scales, padding and untouched bytes
 abort                          abort tests, abort_edges   status 3 or the job's own status, drain, ignored
                                                           indices, tag reuse
-addresses modulo 2^40          address_wrap               bit-exact output rows and reads at the wrapped addresses
-                                                          (fails on a checker, see Known failures)
+tensors at the top of the      address_wrap,              a tensor ending at 2^40 - 1 runs bit-exact, and one a
+40-bit address space           address_range              step past by its base, head stride or length completes
+                                                          with status 1, ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``,
+                                                          moves no data and lets the next job run bit-exact
+                                                          (address_range fails, see Known issues)
 minimal build rejects the      options_invalid, errors,   status 1 without data, ``BUILD`` and ``ZERO_THRESHOLD``
 options                        smoke                      values
 ============================== ========================== ========================================================

@@ -1198,8 +1198,8 @@ void test_scale_corners(Harness& h) {
   h.check_counters();
 }
 
-// Tensors that run past the top of the 40-bit address space wrap to address 0: Q and O of the
-// second head, then K rows within one head
+// Tensors that end right below the top of the 40-bit address space: Q and O of a second head, then
+// K rows within one head
 void test_address_wrap(Harness& h) {
   start(h);
   constexpr uint64_t kTop = uint64_t(1) << 40;
@@ -1207,33 +1207,196 @@ void test_address_wrap(Harness& h) {
   heads.token_stride = 256;
   heads.q_head_stride = 0x10000;
   heads.kv_head_stride = 0x8000;
-  heads.q = kTop - 0x8000;   // head 1 at 0x8000
-  heads.o = kTop - 0x10000;  // head 1 at 0
+  heads.q = kTop - 0x18000;  // head 1 ends at 2^40 - 1
+  heads.o = kTop - 0x20000;  // head 1 between the two Q heads
   heads.k = h.allocate_bytes(2 * heads.kv_head_stride);
   heads.v = h.allocate_bytes(2 * heads.kv_head_stride);
   h.fill_gaussian(heads.q, 2, 128, 128, heads.token_stride, heads.q_head_stride, 1.0, 0.2);
   h.fill_gaussian(heads.k, 2, 128, 128, heads.token_stride, heads.kv_head_stride, 1.0, 0.0);
   h.fill_gaussian(heads.v, 2, 128, 128, heads.token_stride, heads.kv_head_stride, 1.0, 0.1);
-  std::printf("  submit H=2 d=128 g=64 Lq=128 Lk=128, Q and O of head 1 past the top\n");
+  std::printf("  submit H=2 d=128 g=64 Lq=128 Lk=128, Q and O of head 1 right below the top\n");
   h.submit(h.dense_descriptor(heads, 2, 128, 64, 128, 128));
   finish_jobs(h, 2'000'000);
 
-  // K rows 64 to 191 wrap to address 0, over the first job's tensors
+  // K rows up to 2^40 - 1, over the first job's tensors
   TensorLayout rows{};
   rows.token_stride = 256;
   rows.q_head_stride = 0x8000;
   rows.kv_head_stride = 0x10000;
-  rows.k = kTop - 0x4000;
+  rows.k = kTop - 0xC000;
   rows.q = h.allocate_bytes(rows.q_head_stride);
   rows.v = h.allocate_bytes(rows.kv_head_stride);
   rows.o = h.allocate_bytes(rows.q_head_stride);
   h.fill_gaussian(rows.q, 1, 128, 128, rows.token_stride, rows.q_head_stride, 1.0, 0.2);
   h.fill_gaussian(rows.k, 1, 192, 128, rows.token_stride, rows.kv_head_stride, 1.0, 0.0);
   h.fill_gaussian(rows.v, 1, 192, 128, rows.token_stride, rows.kv_head_stride, 1.0, 0.1);
-  std::printf("  submit H=1 d=128 g=32 Lq=128 Lk=192, K rows from 64 on past the top\n");
+  std::printf("  submit H=1 d=128 g=32 Lq=128 Lk=192, K rows up to the top\n");
   h.submit(h.dense_descriptor(rows, 1, 128, 32, 128, 192));
   finish_jobs(h, 2'000'000);
   expect_clean_errors(h, 0);
+  h.check_counters();
+}
+
+// ADDRESS RANGE
+constexpr uint64_t kAddressTop = uint64_t(1) << 40;
+constexpr char kTensorNames[] = "QKVO";
+
+// A dense job with one tensor at a given base near the top and the other three allocated below
+struct TopJob {
+  Shape shape;
+  int tensor;  // 0 Q, 1 K, 2 V, 3 O
+  uint64_t base;
+  uint64_t token_stride;
+  uint64_t q_head_stride;
+  uint64_t kv_head_stride;
+};
+
+uint64_t tensor_last_byte(const TopJob& top) {
+  const bool query_side = top.tensor == 0 || top.tensor == 3;
+  const uint64_t head_stride = query_side ? top.q_head_stride : top.kv_head_stride;
+  const uint64_t length = query_side ? top.shape.query_length : top.shape.key_length;
+  return top.base + (top.shape.heads - 1) * head_stride + (length - 1) * top.token_stride +
+         2 * top.shape.head_dim - 1;
+}
+
+// The model must agree with the rule computed here, and reject for this tensor only
+void expect_model_agrees(Harness& h, const Job& job, int tensor, uint64_t last_byte) {
+  const bool valid = last_byte < kAddressTop;
+  if ((job.expected.status == kStatusOk) != valid) {
+    h.fail(std::string("model ") + (valid ? "rejects" : "accepts") + " a " + kTensorNames[tensor] +
+           " tensor ending at " + std::to_string(last_byte) + ": " + job.expected.invalid_reason);
+  } else if (!valid && job.expected.invalid_reason != std::string(1, kTensorNames[tensor]) + " tensor end") {
+    h.fail("model rejects for another rule: " + job.expected.invalid_reason);
+  }
+}
+
+Job& submit_top(Harness& h, const TopJob& top, const char* note) {
+  const Shape& s = top.shape;
+  const uint64_t last_byte = tensor_last_byte(top);
+  TensorLayout layout{};
+  layout.token_stride = top.token_stride;
+  layout.q_head_stride = top.q_head_stride;
+  layout.kv_head_stride = top.kv_head_stride;
+  uint64_t* bases[4] = {&layout.q, &layout.k, &layout.v, &layout.o};
+  for (int tensor = 0; tensor < 4; ++tensor) {
+    const uint64_t head_stride = tensor == 0 || tensor == 3 ? top.q_head_stride : top.kv_head_stride;
+    *bases[tensor] = tensor == top.tensor ? top.base : h.allocate_bytes(s.heads * head_stride);
+  }
+
+  // Rows past the top are not written, because the memory image would wrap them to address 0
+  const double sigmas[3] = {1.5, 1.0, 1.0};
+  const double means[3] = {0.2, 0.0, 0.1};
+  for (int tensor = 0; tensor < 3; ++tensor) {
+    if (tensor == top.tensor && last_byte >= kAddressTop) continue;
+    h.fill_gaussian(*bases[tensor], s.heads, tensor == 0 ? s.query_length : s.key_length, s.head_dim,
+                    top.token_stride, tensor == 0 ? top.q_head_stride : top.kv_head_stride, sigmas[tensor],
+                    means[tensor]);
+  }
+
+  std::printf("  submit %s, %c ends at 0x%010llx, %s\n", describe(s).c_str(), kTensorNames[top.tensor],
+              static_cast<unsigned long long>(last_byte), note);
+  Job& job = h.submit(h.dense_descriptor(layout, s.heads, s.head_dim, s.group, s.query_length, s.key_length));
+  expect_model_agrees(h, job, top.tensor, last_byte);
+  return job;
+}
+
+// Records of the jobs since the last call, then the status registers. The ring must not halt.
+void expect_range_status(Harness& h, uint32_t err_status, uint32_t irq_status, const std::string& what) {
+  finish_jobs(h, 4'000'000);
+  expect_register(h, kRegErrStatus, err_status, ("ERR_STATUS after " + what).c_str());
+  expect_register(h, kRegIrqStatus, irq_status, ("IRQ_STATUS after " + what).c_str());
+  expect_register(h, kRegStatus, 0, ("STATUS after " + what).c_str());
+  h.reg_write(kRegErrStatus, 0x1F);
+  h.reg_write(kRegIrqStatus, 0xF);
+}
+
+// The job that ends at 2^40 - 1 runs alone. The descriptors one step past it follow with a valid
+// job behind them, so that any read or write the block makes for them lies outside every job in
+// flight and fails the scoreboard.
+void run_top_cases(Harness& h, const TopJob& edge, const std::vector<std::pair<TopJob, const char*>>& past,
+                   const Shape& next) {
+  const std::string name = std::string(1, kTensorNames[edge.tensor]) + " at d = " + std::to_string(edge.shape.head_dim);
+  submit_top(h, edge, "the last byte below 2^40");
+  expect_range_status(h, 0, 0x1, name + " ending at 2^40 - 1");
+  for (const auto& [top, note] : past) submit_top(h, top, note);
+  submit_shape(h, next);
+  expect_range_status(h, 0x4, 0x5, name + " ending past 2^40");
+}
+
+// Head strides from the longest length of the cases, so heads never overlap
+uint64_t spaced_head_stride(unsigned length, uint64_t token_stride) {
+  return ((length + 1) * token_stride + 255) / 256 * 256 + 256;
+}
+
+// Each of Q, K, V and O ends at 2^40 - 1, then one step past it by its base, by its head stride alone
+// and by one more token alone, at d = 64 and 128; then a windowed job whose length is T * H * W, and the
+// tensors that used to wrap to address 0.
+void test_address_range(Harness& h) {
+  start(h);
+  if (CIT_HAS_STA) use_window_key_sets(h);
+
+  for (const Shape& shape : {Shape{2, 128, 64, 96, 130}, Shape{3, 64, 32, 64, 130}}) {
+    const uint64_t token_stride = 2 * shape.head_dim;
+    for (int tensor = 0; tensor < 4; ++tensor) {
+      const bool query_side = tensor == 0 || tensor == 3;
+      const unsigned length = query_side ? shape.query_length : shape.key_length;
+      TopJob edge{shape, tensor, 0, token_stride, spaced_head_stride(shape.query_length, token_stride),
+                  spaced_head_stride(shape.key_length, token_stride)};
+      const uint64_t head_stride = query_side ? edge.q_head_stride : edge.kv_head_stride;
+      edge.base = kAddressTop - (shape.heads - 1) * head_stride - (length - 1) * token_stride - 2 * shape.head_dim;
+
+      TopJob base = edge;
+      base.base += 256;
+      TopJob head = edge;
+      (query_side ? head.q_head_stride : head.kv_head_stride) += 256;
+      TopJob token = edge;
+      (query_side ? token.shape.query_length : token.shape.key_length) += 1;
+      run_top_cases(h, edge,
+                    {{base, "base 256 higher"}, {head, "head stride 256 larger"}, {token, "one more token"}},
+                    {1, shape.head_dim, 64, 64, 100});
+    }
+  }
+
+  // Windowed O of T * H * W = 128 tokens. The length fields would give 65,536 tokens for the job
+  // that fits and 1 for the one past the top, so only the grid decides.
+  if (CIT_HAS_STA) {
+    WindowShape window;
+    window.grid = {2, 8, 8};
+    window.tile_log2 = {0, 3, 3};
+    window.window = {2, 1, 1};
+    window.group_log2 = {1, 0, 2};
+    TensorLayout layout = h.allocate(1, 128, 128, 128);
+    h.fill_gaussian(layout.q, 1, 128, 128, layout.token_stride, layout.q_head_stride, 1.5, 0.2);
+    h.fill_gaussian(layout.k, 1, 128, 128, layout.token_stride, layout.kv_head_stride, 1.0, 0.0);
+    h.fill_gaussian(layout.v, 1, 128, 128, layout.token_stride, layout.kv_head_stride, 1.0, 0.1);
+    layout.o = kAddressTop - 128 * layout.token_stride;
+    Descriptor fits = h.windowed_descriptor(layout, 1, 128, 64, window);
+    fits.word[2] = 0xFFFF'FFFFu;
+    std::printf("  submit windowed 2x8x8 grid, O ends at 0x%010llx, length fields of 65,536\n",
+                static_cast<unsigned long long>(kAddressTop - 1));
+    Job& fitting = h.submit(fits);
+    expect_model_agrees(h, fitting, 3, kAddressTop - 1);
+    if (fitting.expected.status == kStatusOk) prepare_window_keys(h, fitting);
+    expect_range_status(h, 0, 0x1, "a windowed O ending at 2^40 - 1");
+
+    Descriptor past = fits;
+    past.set_address(3, layout.o + 256);
+    past.word[2] = 0;
+    std::printf("  submit windowed 2x8x8 grid, O ends at 0x%010llx, length fields of 1\n",
+                static_cast<unsigned long long>(kAddressTop + 255));
+    expect_model_agrees(h, h.submit(past), 3, kAddressTop + 255);
+    submit_shape(h, {1, 128, 64, 64, 100});
+    expect_range_status(h, 0x4, 0x5, "a windowed O ending past 2^40");
+  }
+
+  // Head 1 of Q wholly past the top with head 0 below it, and K rows from 64 on past the top of a
+  // single head, which wrapped to address 0 before the rule
+  TopJob second_head{{2, 128, 64, 128, 128}, 0, kAddressTop - 0x8000, 256, 0x10000, 0x8000};
+  TopJob key_rows{{1, 128, 32, 128, 192}, 1, kAddressTop - 0x4000, 256, 0x8000, 0x10000};
+  submit_top(h, second_head, "head 1 past the top");
+  submit_top(h, key_rows, "K rows from 64 on past the top");
+  submit_shape(h, {2, 64, 64, 100, 64});
+  expect_range_status(h, 0x4, 0x5, "tensors that used to wrap");
   h.check_counters();
 }
 
@@ -1344,6 +1507,7 @@ const TestMap kTests = {
     {"scale_corners", test_scale_corners},
     {"reset_writes", test_reset_writes},
     {"address_wrap", test_address_wrap},
+    {"address_range", test_address_range},
     {"long_query", test_long_query},
     {"long_key", test_long_key},
     {"generator", test_generator},
