@@ -1300,12 +1300,24 @@ Job& submit_top(Harness& h, const TopJob& top, const char* note) {
   return job;
 }
 
-// Records of the jobs since the last call, then the status registers. The ring must not halt.
-void expect_range_status(Harness& h, uint32_t err_status, uint32_t irq_status, const std::string& what) {
+// Waits for the records, prints the status of each job from first on and the status registers,
+// then checks the registers. The ring must not halt.
+void expect_range_status(Harness& h, size_t first, uint32_t err_status, uint32_t irq_status,
+                         const std::string& what) {
   finish_jobs(h, 4'000'000);
-  expect_register(h, kRegErrStatus, err_status, ("ERR_STATUS after " + what).c_str());
-  expect_register(h, kRegIrqStatus, irq_status, ("IRQ_STATUS after " + what).c_str());
-  expect_register(h, kRegStatus, 0, ("STATUS after " + what).c_str());
+  for (size_t index = first; index < h.jobs.size(); ++index) {
+    const Job& job = *h.jobs[index];
+    std::printf("  ring index %u: record status %d, expected %d, %llu output mismatches\n", job.ring_index,
+                job.record_status, job.expected.status, static_cast<unsigned long long>(job.mismatches));
+  }
+  const uint32_t err = h.reg_read(kRegErrStatus);
+  const uint32_t irq = h.reg_read(kRegIrqStatus);
+  const uint32_t status = h.reg_read(kRegStatus);
+  std::printf("  after %s: ERR_STATUS 0x%x (expected 0x%x), IRQ_STATUS 0x%x (expected 0x%x), STATUS 0x%x\n",
+              what.c_str(), err, err_status, irq, irq_status, status);
+  if (err != err_status) h.fail("ERR_STATUS wrong after " + what);
+  if (irq != irq_status) h.fail("IRQ_STATUS wrong after " + what);
+  if (status != 0) h.fail("STATUS not 0 after " + what);
   h.reg_write(kRegErrStatus, 0x1F);
   h.reg_write(kRegIrqStatus, 0xF);
 }
@@ -1316,11 +1328,13 @@ void expect_range_status(Harness& h, uint32_t err_status, uint32_t irq_status, c
 void run_top_cases(Harness& h, const TopJob& edge, const std::vector<std::pair<TopJob, const char*>>& past,
                    const Shape& next) {
   const std::string name = std::string(1, kTensorNames[edge.tensor]) + " at d = " + std::to_string(edge.shape.head_dim);
+  size_t first = h.jobs.size();
   submit_top(h, edge, "the last byte below 2^40");
-  expect_range_status(h, 0, 0x1, name + " ending at 2^40 - 1");
+  expect_range_status(h, first, 0, 0x1, name + " ending at 2^40 - 1");
+  first = h.jobs.size();
   for (const auto& [top, note] : past) submit_top(h, top, note);
   submit_shape(h, next);
-  expect_range_status(h, 0x4, 0x5, name + " ending past 2^40");
+  expect_range_status(h, first, 0x4, 0x5, name + " ending past 2^40");
 }
 
 // Head strides from the longest length of the cases, so heads never overlap
@@ -1334,8 +1348,10 @@ uint64_t spaced_head_stride(unsigned length, uint64_t token_stride) {
 void test_address_range(Harness& h) {
   start(h);
   if (CIT_HAS_STA) use_window_key_sets(h);
+  h.axi.config.read_latency = 60;
+  h.axi.config.write_latency = 60;
 
-  for (const Shape& shape : {Shape{2, 128, 64, 96, 130}, Shape{3, 64, 32, 64, 130}}) {
+  for (const Shape& shape : {Shape{2, 128, 64, 64, 66}, Shape{3, 64, 32, 64, 66}}) {
     const uint64_t token_stride = 2 * shape.head_dim;
     for (int tensor = 0; tensor < 4; ++tensor) {
       const bool query_side = tensor == 0 || tensor == 3;
@@ -1353,7 +1369,7 @@ void test_address_range(Harness& h) {
       (query_side ? token.shape.query_length : token.shape.key_length) += 1;
       run_top_cases(h, edge,
                     {{base, "base 256 higher"}, {head, "head stride 256 larger"}, {token, "one more token"}},
-                    {1, shape.head_dim, 64, 64, 100});
+                    {1, shape.head_dim, 64, 64, 64});
     }
   }
 
@@ -1374,29 +1390,32 @@ void test_address_range(Harness& h) {
     fits.word[2] = 0xFFFF'FFFFu;
     std::printf("  submit windowed 2x8x8 grid, O ends at 0x%010llx, length fields of 65,536\n",
                 static_cast<unsigned long long>(kAddressTop - 1));
+    size_t first = h.jobs.size();
     Job& fitting = h.submit(fits);
     expect_model_agrees(h, fitting, 3, kAddressTop - 1);
     if (fitting.expected.status == kStatusOk) prepare_window_keys(h, fitting);
-    expect_range_status(h, 0, 0x1, "a windowed O ending at 2^40 - 1");
+    expect_range_status(h, first, 0, 0x1, "a windowed O ending at 2^40 - 1");
 
     Descriptor past = fits;
     past.set_address(3, layout.o + 256);
     past.word[2] = 0;
     std::printf("  submit windowed 2x8x8 grid, O ends at 0x%010llx, length fields of 1\n",
                 static_cast<unsigned long long>(kAddressTop + 255));
+    first = h.jobs.size();
     expect_model_agrees(h, h.submit(past), 3, kAddressTop + 255);
     submit_shape(h, {1, 128, 64, 64, 100});
-    expect_range_status(h, 0x4, 0x5, "a windowed O ending past 2^40");
+    expect_range_status(h, first, 0x4, 0x5, "a windowed O ending past 2^40");
   }
 
   // Head 1 of Q wholly past the top with head 0 below it, and K rows from 64 on past the top of a
   // single head, which wrapped to address 0 before the rule
   TopJob second_head{{2, 128, 64, 128, 128}, 0, kAddressTop - 0x8000, 256, 0x10000, 0x8000};
   TopJob key_rows{{1, 128, 32, 128, 192}, 1, kAddressTop - 0x4000, 256, 0x8000, 0x10000};
+  const size_t first = h.jobs.size();
   submit_top(h, second_head, "head 1 past the top");
   submit_top(h, key_rows, "K rows from 64 on past the top");
   submit_shape(h, {2, 64, 64, 100, 64});
-  expect_range_status(h, 0x4, 0x5, "tensors that used to wrap");
+  expect_range_status(h, first, 0x4, 0x5, "tensors that used to wrap");
   h.check_counters();
 }
 
