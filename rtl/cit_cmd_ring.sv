@@ -75,6 +75,13 @@ module cit_cmd_ring
   localparam logic [1:0] GROUP_LOG2_SUM = 2'd3;  // 8 tiles per group
   localparam logic [VOLUME_W-1:0] MIN_VOLUME = VOLUME_W'(64);
   localparam logic [VOLUME_W-1:0] MAX_VOLUME = VOLUME_W'(32768);
+  localparam int unsigned STRIDE_W = 24;
+  localparam int unsigned STRIDE_HALF_W = STRIDE_W / 2;
+  localparam int unsigned PARTIAL_W = LEN_W + STRIDE_HALF_W;  // length times half a stride
+  localparam int unsigned TOKEN_SPAN_W = LEN_W + STRIDE_W;  // (L - 1) * stride + 2d - 1
+  localparam int unsigned HEAD_SPAN_W = HEADS_W + 32;  // (heads - 1) * head stride
+  localparam int unsigned FIRST_W = AXI_ADDR_W + 1;  // base plus head span
+  localparam int unsigned LAST_W = AXI_ADDR_W + 2;  // last byte of a tensor, without wrap
 
   typedef struct packed {
     logic                    fetch_error;
@@ -99,6 +106,11 @@ module cit_cmd_ring
       return {value[31], 8'hFF, 23'd0};
     end
     return {value[31], exponent + 8'd23, value[22:0]};
+  endfunction
+
+  // Last byte of a tensor at 2^40 or above
+  function automatic logic past_top(logic [FIRST_W-1:0] first, logic [TOKEN_SPAN_W-1:0] span);
+    return ((LAST_W'(first) + LAST_W'(span)) >> AXI_ADDR_W) != '0;
   endfunction
 
   // HALT STATE
@@ -388,19 +400,109 @@ module cit_cmd_ring
   assign bad_volume = (volume_2_q < MIN_VOLUME) | (volume_2_q > MAX_VOLUME);
   assign bad_plane  = (plane_2_q[PLANE_W-1:32] != '0);
 
+  desc_entry_t geometry_entry;
+  logic        geometry_valid;
+
   always_comb begin
-    pipe_entry               = stage_entry_q[STAGES-1];
-    pipe_entry.job.exp_alpha = times_two_pow_23(scale_product);
-    if (pipe_entry.job.windowed && HAS_STA) begin
-      pipe_entry.job.q_len        = volume_2_q[LEN_W-1:0];
-      pipe_entry.job.kv_len       = volume_2_q[LEN_W-1:0];
-      pipe_entry.job.row_stride   = row_stride_2_q;
-      pipe_entry.job.plane_stride = plane_2_q[31:0];
-      pipe_entry.invalid          = stage_entry_q[STAGES-1].invalid | bad_volume | bad_plane;
+    geometry_entry               = stage_entry_q[STAGES-1];
+    geometry_entry.job.exp_alpha = times_two_pow_23(scale_product);
+    if (geometry_entry.job.windowed && HAS_STA) begin
+      geometry_entry.job.q_len        = volume_2_q[LEN_W-1:0];
+      geometry_entry.job.kv_len       = volume_2_q[LEN_W-1:0];
+      geometry_entry.job.row_stride   = row_stride_2_q;
+      geometry_entry.job.plane_stride = plane_2_q[31:0];
+      geometry_entry.invalid          = stage_entry_q[STAGES-1].invalid | bad_volume | bad_plane;
     end
   end
 
-  assign pipe_valid = stage_valid_q[STAGES-1];
+  assign geometry_valid = stage_valid_q[STAGES-1];
+
+  // ADDRESS RANGE PIPELINE
+  // Stage 3 multiplies with the token stride split in halves, stage 4 adds the token spans and
+  // head starts, and the last add and compare feed the queue write. (L - 1) * stride is formed
+  // as L * stride + (2d - 1 - stride), so no decrement sits in front of a multiplier.
+  logic        [              1:0] range_valid_q;
+  desc_entry_t                     range_entry_3_q;
+  desc_entry_t                     range_entry_4_q;
+  logic        [      HEADS_W-1:0] heads_m1_2;
+  logic        [STRIDE_HALF_W-1:0] stride_low_2;
+  logic        [STRIDE_HALF_W-1:0] stride_high_2;
+  logic        [ TOKEN_SPAN_W-1:0] row_end_2;
+  logic        [    PARTIAL_W-1:0] q_low_3_q;
+  logic        [    PARTIAL_W-1:0] q_high_3_q;
+  logic        [    PARTIAL_W-1:0] kv_low_3_q;
+  logic        [    PARTIAL_W-1:0] kv_high_3_q;
+  logic        [  HEAD_SPAN_W-1:0] q_head_span_3_q;
+  logic        [  HEAD_SPAN_W-1:0] kv_head_span_3_q;
+  logic        [ TOKEN_SPAN_W-1:0] token_adjust_3_q;
+  logic        [ TOKEN_SPAN_W-1:0] q_token_span_4_q;
+  logic        [ TOKEN_SPAN_W-1:0] kv_token_span_4_q;
+  logic        [      FIRST_W-1:0] q_first_4_q;
+  logic        [      FIRST_W-1:0] k_first_4_q;
+  logic        [      FIRST_W-1:0] v_first_4_q;
+  logic        [      FIRST_W-1:0] o_first_4_q;
+  logic                            bad_range;
+
+  assign heads_m1_2    = geometry_entry.job.heads - 1'b1;
+  assign stride_low_2  = geometry_entry.job.token_stride[STRIDE_HALF_W-1:0];
+  assign stride_high_2 = geometry_entry.job.token_stride[STRIDE_W-1:STRIDE_HALF_W];
+  assign row_end_2 = geometry_entry.job.head_dim_128 ? TOKEN_SPAN_W'(255) : TOKEN_SPAN_W'(127);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_valid_q <= '0;
+    end else begin
+      range_valid_q <= {range_valid_q[0], geometry_valid};
+    end
+  end
+
+  // Products
+  always_ff @(posedge clk) begin
+    if (geometry_valid) begin
+      range_entry_3_q <= geometry_entry;
+      q_low_3_q <= PARTIAL_W'(geometry_entry.job.q_len * stride_low_2);
+      q_high_3_q <= PARTIAL_W'(geometry_entry.job.q_len * stride_high_2);
+      kv_low_3_q <= PARTIAL_W'(geometry_entry.job.kv_len * stride_low_2);
+      kv_high_3_q <= PARTIAL_W'(geometry_entry.job.kv_len * stride_high_2);
+      q_head_span_3_q <= HEAD_SPAN_W'(heads_m1_2 * geometry_entry.job.q_head_stride);
+      kv_head_span_3_q <= HEAD_SPAN_W'(heads_m1_2 * geometry_entry.job.kv_head_stride);
+      token_adjust_3_q <= row_end_2 - TOKEN_SPAN_W'(geometry_entry.job.token_stride);
+    end
+  end
+
+  // Spans and head starts. L >= 1, so the token span is never negative and its sum modulo
+  // 2^TOKEN_SPAN_W is exact.
+  always_ff @(posedge clk) begin
+    if (range_valid_q[0]) begin
+      range_entry_4_q <= range_entry_3_q;
+      q_token_span_4_q <= {q_high_3_q, STRIDE_HALF_W'(0)} + TOKEN_SPAN_W'(q_low_3_q) +
+          token_adjust_3_q;
+      kv_token_span_4_q <= {kv_high_3_q, STRIDE_HALF_W'(0)} + TOKEN_SPAN_W'(kv_low_3_q) +
+          token_adjust_3_q;
+      q_first_4_q <= FIRST_W'(range_entry_3_q.job.q_base) + FIRST_W'(q_head_span_3_q);
+      k_first_4_q <= FIRST_W'(range_entry_3_q.job.k_base) + FIRST_W'(kv_head_span_3_q);
+      v_first_4_q <= FIRST_W'(range_entry_3_q.job.v_base) + FIRST_W'(kv_head_span_3_q);
+      o_first_4_q <= FIRST_W'(range_entry_3_q.job.o_base) + FIRST_W'(q_head_span_3_q);
+    end
+  end
+
+  // Last bytes
+  assign bad_range = past_top(
+      q_first_4_q, q_token_span_4_q
+  ) | past_top(
+      k_first_4_q, kv_token_span_4_q
+  ) | past_top(
+      v_first_4_q, kv_token_span_4_q
+  ) | past_top(
+      o_first_4_q, q_token_span_4_q
+  );
+
+  always_comb begin
+    pipe_entry         = range_entry_4_q;
+    pipe_entry.invalid = range_entry_4_q.invalid | bad_range;
+  end
+
+  assign pipe_valid = range_valid_q[1];
 
   // A descriptor picks up its pending-abort bit as it enters the queue, and the queue then
   // follows later aborts of the indices it holds.

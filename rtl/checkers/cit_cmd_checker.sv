@@ -4,7 +4,8 @@ module cit_cmd_checker
 #(
     parameter int unsigned RING_INDEX_W = 12,
     parameter int unsigned IRQ_W = 4,
-    parameter int unsigned DESC_SLOTS = 2
+    parameter int unsigned DESC_SLOTS = 2,
+    parameter int unsigned DECODE_STAGES = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,15 +59,20 @@ module cit_cmd_checker
     input logic                         start_handed,
 
     // Internal state
-    input logic      [       IRQ_W-1:0] irq_status,
-    input logic      [       IRQ_W-1:0] irq_enable,
-    input logic                         ring_clear,
-    input logic      [RING_INDEX_W-1:0] ring_mask,
-    input axi_addr_t                    comp_base,
-    input logic                         queue_push,
-    input logic                         queue_pop,
-    input logic      [             1:0] queue_count,
-    input logic                         beat_odd
+    input logic      [        IRQ_W-1:0] irq_status,
+    input logic      [        IRQ_W-1:0] irq_enable,
+    input logic                          ring_clear,
+    input logic      [ RING_INDEX_W-1:0] ring_mask,
+    input axi_addr_t                     comp_base,
+    input logic                          queue_push,
+    input logic                          queue_pop,
+    input logic      [              1:0] queue_count,
+    input logic                          beat_odd,
+    input logic                          desc_arrive,
+    input logic      [DECODE_STAGES-1:0] decode_valid,
+    input logic      [              1:0] desc_count,
+    input logic                          range_bad,
+    input logic                          queue_push_invalid
 );
 
   localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
@@ -200,6 +206,18 @@ module cit_cmd_checker
                    cmd_dma_rd_req.beats == 4'd2 && cmd_dma_rd_req.addr[5:0] == '0);
   fetch_last_a :
   assert property (rdata_accept |-> dma_cmd_rdata_last == beat_odd);
+
+  // DECODE PIPELINE
+  // Every fetched descriptor passes the decode and range stages in a fixed number of cycles
+  // and holds its fetch credit until it leaves the queue.
+  decode_latency_a :
+  assert property (desc_arrive |-> ##DECODE_STAGES queue_push);
+  decode_source_a :
+  assert property (queue_push |-> $past(desc_arrive, DECODE_STAGES));
+  decode_credit_a :
+  assert property (2'($countones(decode_valid)) + queue_count <= desc_count);
+  range_invalid_a :
+  assert property (queue_push && range_bad |-> queue_push_invalid);
 
   // DISPATCH QUEUE
   queue_no_overflow_a :
@@ -466,5 +484,10 @@ bind cit_cmd cit_cmd_checker #(
     .queue_push           (u_ring.pipe_valid),
     .queue_pop            (u_ring.queue_pop),
     .queue_count          (u_ring.queue_count_q),
-    .beat_odd             (u_ring.beat_odd_q)
+    .beat_odd             (u_ring.beat_odd_q),
+    .desc_arrive          (u_ring.desc_arrive),
+    .decode_valid         ({u_ring.range_valid_q, u_ring.stage_valid_q}),
+    .desc_count           (u_ring.desc_count_q),
+    .range_bad            (u_ring.bad_range),
+    .queue_push_invalid   (u_ring.pipe_entry.invalid)
 );
