@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Draw, list and run the one-line RTL faults of dv/mutants.tsv.
 
-draw:   picks lines once with shuf (half in control logic) and adds rows to the table.
+draw:   picks lines once with shuf (half in control logic) and adds rows to the table; with
+        --unit and --files, a later draw adds rows on the named files of one unit.
 choose: finds the quickest top-level CI test that kills each top-level row without a test.
 run:    applies each row to a copy of the repository and runs the row's catching test.
+base:   builds the unmutated top-level model ahead of a run, which then reuses it.
 """
 import argparse
 import concurrent.futures
@@ -122,13 +124,40 @@ def read_table():
     return rows
 
 
+# A named draw takes only lines whose text is unique in their file, so that a row whose line
+# is moved by a later edit is still planted at the same statement.
+def named_candidates(unit, patterns, match):
+    rows = []
+    for path in unit_files(patterns):
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = [text.rstrip("\n") for text in handle]
+        counts = {}
+        for text in lines:
+            counts[text.strip()] = counts.get(text.strip(), 0) + 1
+        for number, text in enumerate(lines, 1):
+            if SKIP.match(text) or mutate(text) is None or counts[text.strip()] > 1:
+                continue
+            if match and not re.search(match, text):
+                continue
+            rows.append(f"{unit}\t{path}\t{number}")
+    return rows
+
+
 def draw(args):
     rows = read_table()
     if rows and not args.add:
         sys.exit("the table exists; later draws only add rows (use --add)")
     drawn = []
-    for kind in ("control", "datapath"):
-        drawn += shuf(candidates(kind), args.count // 2, f"{args.seed}-{kind}")
+    tests = dict(TESTS)
+    if args.unit:
+        if not args.files or not rows:
+            sys.exit("a named draw needs --files and adds to an existing table")
+        drawn = shuf(named_candidates(args.unit, args.files, args.match), args.count,
+                     f"{args.seed}-{args.unit}")
+        tests[args.unit] = args.test or TOP_TEST
+    else:
+        for kind in ("control", "datapath"):
+            drawn += shuf(candidates(kind), args.count // 2, f"{args.seed}-{kind}")
     # Removed rows leave gaps, so numbering continues after the highest id
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     with open(TABLE, "a" if rows else "w") as handle:
@@ -140,7 +169,7 @@ def draw(args):
                 old = source.read().split("\n")[int(number) - 1]
             new = mutate(old)
             handle.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{old.strip()}\t{new.strip()}\t"
-                         f"{TESTS.get(unit, TOP_TEST)}\n")
+                         f"{tests.get(unit, TOP_TEST)}\n")
             next_id += 1
 
 
@@ -394,6 +423,10 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="cittern")
     draw_parser.add_argument("--add", action="store_true")
+    draw_parser.add_argument("--unit", default="")
+    draw_parser.add_argument("--files", default="")
+    draw_parser.add_argument("--match", default="")
+    draw_parser.add_argument("--test", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
