@@ -53,15 +53,19 @@ clean:
 
 # MUTANTS
 # The table of deliberate test bugs is dv/mutants.tsv, and each run writes its verdicts to
-# dv/mutant_results.tsv. Every row runs in CI. MUTANT_UNITS limits a run to some units, and MUTANT_JOBS
-# sets the compile jobs of the unmutated top-level model.
+# dv/mutant_results.tsv. Every row runs in CI. The top-level rows reuse the object folder of the
+# test build with coverage and recompile only the files that a fault changes. MUTANT_UNITS limits a
+# run to some units, which then builds its own unmutated model with MUTANT_JOBS compile jobs if it
+# has top-level rows. MUTANT_PARALLEL rows run at a time.
 MUTANT_UNITS ?=
 MUTANT_PARALLEL ?= 5
 MUTANT_JOBS ?= 2
+MUTANT_BASE := $(if $(MUTANT_UNITS),,$(TOP_SIM))
 
 .PHONY: mutants mutants-all
-mutants: $(GENERATOR_CASE)
+mutants: $(MUTANT_BASE) $(GENERATOR_CASE)
 	CIT_GENERATOR_CASE=$(GENERATOR_CASE) $(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --record \
+	  $(if $(MUTANT_BASE),--base-obj $(dir $(MUTANT_BASE))) \
 	  --work $(BUILD)/mutants --parallel $(MUTANT_PARALLEL) --jobs $(MUTANT_JOBS) --timeout 900
 
 mutants-all: mutants

@@ -178,8 +178,13 @@ def run_unit(row, copy, timeout):
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
     if not plant(copy, path, number, old, new):
         return "line gone"
+    # The build check elaborates the mutated module alone, after the packages, and finds its
+    # submodules in rtl/ by name (one module per file).
+    module = os.path.splitext(os.path.basename(path))[0]
+    with open(os.path.join(copy, "rtl", "cit_default.f")) as handle:
+        packages = [line.strip() for line in handle if line.strip().endswith("_pkg.sv")]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "--top-module", "cit_top", "-f", "rtl/cit_default.f"], cwd=copy,
+                           "-y", "rtl", "--top-module", module] + packages + [path], cwd=copy,
                           capture_output=True)
     if lint.returncode != 0:
         return "does not build"
@@ -195,10 +200,9 @@ def run_unit(row, copy, timeout):
 # TOP-LEVEL MODEL
 # Every top-level mutant is verilated on its own. Its C++ is then synced into a copy of the
 # unmutated model's object folder, keeping the time stamps of files whose text is unchanged,
-# so make compiles only the split files that the fault touches. The source paths are
-# relative and the object folders sit at one depth, so unchanged files compare equal. The
-# model matches the test build of dv/tb/top.mk without coverage, but for its files being
-# compiled one by one.
+# so make compiles only the split files that the fault touches. The RTL paths are relative,
+# so unchanged files compare equal. The model is the test build of dv/tb/top.mk, with
+# coverage and its options, so make mutants reuses that build's object folder (--base-obj).
 def make_variable(name):
     out = subprocess.run(["make", "-s", "-f", "dv/tb/top.mk", "--eval", f"print-var: ; @echo $({name})",
                           "print-var"], cwd=ROOT, capture_output=True, text=True, check=True)
@@ -207,9 +211,9 @@ def make_variable(name):
 
 def verilate(rtl_root, mdir):
     cflags = " ".join(["-std=c++17", f"-I{ROOT}/dv/model", f"-I{ROOT}/dv/tb"] + make_variable("TOP_DEFINES"))
-    command = ["verilator", "--cc", "--exe", "--output-groups", "0", "--assert", "--x-assign", "unique",
-               "--x-initial", "unique", "-Wno-fatal", "-O2", "-CFLAGS", cflags, "--top-module", "cit_top",
-               "-Mdir", mdir] + make_variable("TOP_FLISTS") + make_variable("TOP_CXX")
+    command = (["verilator"] + make_variable("TOP_VERILATOR_FLAGS") +
+               ["-CFLAGS", cflags, "--top-module", "cit_top"] + make_variable("TOP_FLISTS") +
+               ["-Mdir", mdir] + make_variable("TOP_CXX") + make_variable("TOP_COVERAGE_FLAGS"))
     return subprocess.run(command, cwd=rtl_root, capture_output=True, text=True)
 
 
@@ -235,7 +239,11 @@ def sync_changed(source, destination):
     return changed
 
 
-def build_base(work, jobs):
+def build_base(work, jobs, base_obj=""):
+    if base_obj:
+        if not os.path.exists(os.path.join(base_obj, "Vcit_top")):
+            sys.exit(f"no unmutated model in {base_obj}")
+        return os.path.abspath(base_obj)
     base = os.path.join(work, "base")
     shutil.rmtree(base, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(base, "rtl"))
@@ -351,7 +359,7 @@ def run(args):
     os.makedirs(work, exist_ok=True)
     base_obj = None
     if any(row[6].startswith("top:") for row in selected):
-        base_obj = build_base(work, args.jobs)
+        base_obj = build_base(work, args.jobs, args.base_obj)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), selected))
     if args.record:
@@ -371,7 +379,9 @@ def choose(args):
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
     base_obj = os.path.join(work, "base", "obj")
-    if not args.reuse_base or not os.path.exists(os.path.join(base_obj, "Vcit_top")):
+    if args.base_obj:
+        base_obj = build_base(work, args.jobs, args.base_obj)
+    elif not args.reuse_base or not os.path.exists(os.path.join(base_obj, "Vcit_top")):
         base_obj = build_base(work, args.jobs)
     if args.order:
         order = args.order.split(",")
@@ -435,6 +445,7 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--record", action="store_true")
+    run_parser.add_argument("--base-obj", default="")
     choose_parser = sub.add_parser("choose")
     choose_parser.add_argument("--ids", default="")
     choose_parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
@@ -443,6 +454,7 @@ def main():
     choose_parser.add_argument("--jobs", type=int, default=2)
     choose_parser.add_argument("--reuse-base", action="store_true")
     choose_parser.add_argument("--order", default="")
+    choose_parser.add_argument("--base-obj", default="")
     args = parser.parse_args()
     {"draw": draw, "run": run, "choose": choose}[args.command](args)
 

@@ -48,16 +48,20 @@ GENERATOR_CASE := $(TOP_BUILD)/generator_case.bin
 TOP_TESTS += test-top test-top-minimal
 
 # $(1) object folder, $(2) file lists, $(3) build defines, $(4) further options and sources, $(5) gcc
-# optimization of the model's evaluation code (-O1 if empty). Verilator splits the model into
-# TOP_BUILD_JOBS files that gcc compiles in parallel. gcc takes far longer on the block's evaluation
-# code at -O2 than at -O1, so only the long measurement runs use -O2. The constructors run once and
-# are compiled at -O0.
+# optimization of the model's evaluation code (-O1 if empty). gcc compiles TOP_BUILD_JOBS files at a
+# time. gcc takes far longer on the block's evaluation code at -O2 than at -O1, so only the long
+# measurement runs use -O2. The constructors run once and are compiled at -O0.
+# Every split file is compiled on its own (no output groups), so the mutant script can reuse the test
+# build and recompile only the files that a fault changes. It reads TOP_VERILATOR_FLAGS and
+# TOP_COVERAGE_FLAGS from here.
 TOP_BUILD_JOBS ?= 4
+TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique -Wno-fatal -O2 \
+	--output-groups 0
 
 define top_verilate
 	mkdir -p $(1)
-	verilator --cc --exe --build -j $(TOP_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -O2 -MAKEFLAGS OPT_FAST=$(or $(5),-O1) -MAKEFLAGS OPT_GLOBAL=$(or $(5),-O1) -MAKEFLAGS OPT_SLOW=-O0 \
+	verilator $(TOP_VERILATOR_FLAGS) --build -j $(TOP_BUILD_JOBS) \
+	  -MAKEFLAGS OPT_FAST=$(or $(5),-O1) -MAKEFLAGS OPT_GLOBAL=$(or $(5),-O1) -MAKEFLAGS OPT_SLOW=-O0 \
 	  -CFLAGS "-std=c++17 -I$(TOP_DV_DIR)/model -I$(TOP_DV_DIR)/tb $(3)" \
 	  --top-module cit_top $(2) -Mdir $(1) $(TOP_CXX) $(4) \
 	  > $(1)/build.log 2>&1 || (tail -50 $(1)/build.log; exit 1)
@@ -75,8 +79,10 @@ TOP_COVERAGE_DATA := $(abspath $(BUILD))/coverage/data
 
 TOP_DEPS := $(TOP_CXX) $(TOP_HEADERS) $(TOP_MONITOR) $(wildcard $(TOP_ROOT)/rtl/*.sv $(TOP_ROOT)/rtl/*.f $(TOP_ROOT)/rtl/checkers/*.sv)
 
+TOP_COVERAGE_FLAGS := --coverage-line --coverage-user $(TOP_COVERAGE_SOURCES)
+
 $(TOP_SIM): $(TOP_DEPS) $(TOP_COVERAGE_SOURCES)
-	$(call top_verilate,$(TOP_BUILD)/obj,$(TOP_FLISTS),$(TOP_DEFINES),--coverage-line --coverage-user $(TOP_COVERAGE_SOURCES))
+	$(call top_verilate,$(TOP_BUILD)/obj,$(TOP_FLISTS),$(TOP_DEFINES),$(TOP_COVERAGE_FLAGS))
 
 PERF_SIM := $(TOP_BUILD)/obj_perf/Vcit_top
 
@@ -119,17 +125,25 @@ $(GENERATOR_CASE): $(TOP_DV_DIR)/scripts/error_bound.py $(TOP_VENV)/.installed
 	$(TOP_PYTHON) $(TOP_DV_DIR)/scripts/error_bound.py --write-case $@
 
 # $(1) simulation, $(2) tests, $(3) log folder, $(4) further environment. TOP_JOBS tests run at a time,
-# and their results are printed in list order.
+# the tests of TOP_RUN_FIRST ahead of the others, so that no long test is left running alone at the
+# end. Results are printed in list order, each with its wall-clock seconds.
 TOP_JOBS ?= 4
+TOP_RUN_FIRST ?= window_edges window_whole abort_window window_mixed int8_window window_244 \
+	window_tiles window_d64 lengths random_jobs
 
 define top_run
-	@mkdir -p $(3) && cd $(3) && rm -f *.rc && printf '%s\n' $(2) | xargs -P $(TOP_JOBS) -I{} sh -c \
-	  'CIT_GENERATOR_CASE=$(GENERATOR_CASE) CIT_PYTHON=$(TOP_PYTHON) CIT_SCRIPTS=$(TOP_DV_DIR)/scripts $(4) \
-	    $(1) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 > {}.log 2>&1; echo $$? > {}.rc'; \
+	@mkdir -p $(3) && cd $(3) && rm -f *.rc *.seconds && \
+	printf '%s\n' $(foreach test,$(TOP_RUN_FIRST),$(filter $(test),$(2))) $(filter-out $(TOP_RUN_FIRST),$(2)) | \
+	xargs -P $(TOP_JOBS) -I{} sh -c \
+	  'start=$$(date +%s); CIT_GENERATOR_CASE=$(GENERATOR_CASE) CIT_PYTHON=$(TOP_PYTHON) \
+	    CIT_SCRIPTS=$(TOP_DV_DIR)/scripts $(4) \
+	    $(1) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 > {}.log 2>&1; echo $$? > {}.rc; \
+	    echo $$(( $$(date +%s) - start )) > {}.seconds'; \
 	status=0; \
 	for test in $(2); do \
 	  rc=$$(cat $$test.rc 2>/dev/null || echo 1); \
-	  grep -E "PASSED|FAILED" $$test.log | tail -1 | sed "s/^/  /"; \
+	  seconds=$$(cat $$test.seconds 2>/dev/null || echo "?"); \
+	  grep -E "PASSED|FAILED" $$test.log | tail -1 | sed "s/^/  /; s/$$/ ($$seconds s)/"; \
 	  if [ $$rc -ne 0 ] && echo " $(TOP_KNOWN_FAILING) " | grep -q " $$test "; then \
 	    echo "  $$test: KNOWN ISSUE, failed (README, Known issues), log $(3)/$$test.log"; \
 	  elif [ $$rc -ne 0 ]; then echo "  $$test failed, log $(3)/$$test.log"; status=1; fi; \
