@@ -50,6 +50,8 @@ TESTS = {
     "fp": "test-fp",
 }
 TOP_TEST = "test-top"
+WAIVED = "waived"
+MAX_WAIVED = 2
 
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -355,17 +357,24 @@ def run(args):
     unchosen = [row[0] for row in selected if row[6] == TOP_TEST]
     if unchosen:
         sys.exit(f"no catching test chosen for {' '.join(unchosen)} (run choose)")
+    # A waived row is not run. Its reason is given in the Verification section, Mutants.
+    waived = [row[0] for row in rows if row[6] == WAIVED]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"{len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
     base_obj = None
     if any(row[6].startswith("top:") for row in selected):
         base_obj = build_base(work, args.jobs, args.base_obj)
+    to_run = [row for row in selected if row[6] != WAIVED]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), selected))
+        results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), to_run))
+    results += [(row[0], row[1], WAIVED, WAIVED, 0) for row in selected if row[6] == WAIVED]
     if args.record:
         write_results(results)
-    survivors = [r for r in results if r[3] != "killed"]
-    print(f"{len(results)} run, {len(results) - len(survivors)} killed, {len(survivors)} not killed")
+    survivors = [r for r in results if r[3] not in ("killed", WAIVED)]
+    print(f"{len(results)} rows, {len(results) - len(survivors)} killed or waived, "
+          f"{len(survivors)} not killed")
     for mutant_id, unit, test, verdict, seconds in results:
         print(f"  {mutant_id} {unit} {test} {verdict}")
     sys.exit(1 if survivors else 0)
