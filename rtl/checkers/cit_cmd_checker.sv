@@ -215,7 +215,7 @@ module cit_cmd_checker
   decode_source_a :
   assert property (queue_push |-> $past(desc_arrive, DECODE_STAGES));
   decode_credit_a :
-  assert property (2'($countones(decode_valid)) + queue_count <= desc_count);
+  assert property (3'($countones(decode_valid)) + 3'(queue_count) <= 3'(desc_count));
   range_invalid_a :
   assert property (queue_push && range_bad |-> queue_push_invalid);
 
