@@ -700,7 +700,11 @@ shared machine, two at a time:
   a job end posted inside a query block for M32).
 * M35, M36 and M37 (INT8 output) are killed by ``test-post`` with write data
   mismatches.
-* ABORT_ROWS
+* M33 and M34 (abort drain) are killed by ``smoke``, the first test that
+  ``choose`` tried: the fault aborts every live job, so the smoke jobs end
+  with the wrong record status. Each changes the numbering of Verilator's
+  temporaries and the model's header, so 44 and 46 C++ files changed and the
+  whole model was recompiled.
 * M38 survives ``test-post`` and is waived, the only waiver of the table. It
   resets ``round_valid_q`` of the scale path to 1, so one scale completion
   with the side fields left in ``round_side_q`` reaches the scale tables a
@@ -800,18 +804,19 @@ adds up the processor time of the steps and divides it over 8 cores:
   build check of the 11 unit rows (about 300).
 * plus the split files compiled one by one in the two top-level builds (a
   guess of about 250, not measured against the grouped build) and the 8 new
-  rows (about 1,300, from the runs below and two top-level rows).
+  rows (about 2,100 of user time in the runs below, of which 1,400 for the
+  two top-level rows, which recompile the whole model).
 
-That gives about 12,250 CPU seconds, or 1,530 seconds on 8 cores if they
-never idle. At 85% to 90% use, the pass takes about 1,700 to 1,800 seconds,
-within the half hour. The two longest chains are shorter: the build with
-coverage followed by window_edges and the coverage merge (about 800
-seconds), and the same build followed by the mutant rows six at a time
-(about 1,100 seconds). The pass is therefore bound by processor time, and a
+That gives about 13,000 CPU seconds, or 1,630 seconds on 8 cores if they
+never idle. At 85% to 90% use, the pass takes about 1,800 to 1,900 seconds,
+at the half hour or up to 2 minutes over it. The two longest chains are
+shorter: the build with coverage followed by window_edges and the coverage
+merge (about 800 seconds), and the same build followed by the mutant rows
+six at a time (about 1,100 seconds). The pass is therefore bound by processor time, and a
 new test or mutant row adds about its own time divided by eight.
 
 These parts were measured on the shared machine at a load average of 20 to
-46 with its memory nearly full, where the wall-clock times are several times
+55 with its memory nearly full, where the wall-clock times are several times
 those of CI:
 
 ================================================ ============ ============ ==========
@@ -824,6 +829,9 @@ by one, 2 compile jobs
 ``make test-stmu test-post`` from a clean build  1,155        224          11
 six unit mutant rows, two at a time              3,021        737          430
 (M31, M32, M35 to M38)
+two top-level mutant rows, M33 and M34, two at   2,768        1,395        249
+a time, on the reused test build
+``make elab-minimal`` (2.7 GB peak)              1,388        140          53
 build check of one unit row (module alone)       1 to 7
 ================================================ ============ ============ ==========
 
@@ -833,7 +841,7 @@ takes about 190 seconds of one core in both).
 
 The peak memory of one elaboration is 3.5 GB. Lint and elaboration finish in
 the first 200 seconds, before the mutants start, so the two elaborations,
-the eight compiles of the top-level build, six tests and four mutant rows
+the eight compiles of the top-level build, six tests and six mutant rows
 do not all run at once.
 
 Open questions on the specification
