@@ -4,8 +4,8 @@
 draw:   picks lines once with shuf (half in control logic) and adds rows to the table; with
         --unit and --files, a later draw adds rows on the named files of one unit.
 choose: finds the quickest top-level CI test that kills each top-level row without a test.
-run:    applies each row to a copy of the repository and runs the row's catching test.
-base:   builds the unmutated top-level model ahead of a run, which then reuses it.
+run:    applies each row to a copy of the repository and runs the row's catching test; the
+        top-level rows can reuse the object folder of the test build (--base-obj).
 """
 import argparse
 import concurrent.futures
