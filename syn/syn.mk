@@ -32,8 +32,47 @@ SYN_FLOW = cd $(SYN_WORK) && env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-direc
 
 SYN_REPORT = $(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=report_$(1) REPORT_STAGE=$(1)
 
+# HIERARCHICAL SYNTHESIS
+# cit_top, cit_core and cit_fmcu are too large for one Yosys process. Each part below is
+# synthesized alone with the parts under it as black boxes, and the netlists are linked and
+# timed whole in OpenSTA. A part whose build options reach it is synthesized once per build,
+# every other part once for both.
+SYN_PARTS_cit_top  = cit_core cit_gbuf cit_kvq cit_stmu cit_dma cit_cmd
+SYN_PARTS_cit_core = cit_fmcu cit_rfu cit_post cit_sas cit_pquant
+SYN_PARTS_cit_fmcu = cit_fmcu_dpu
+
+SYN_OPTIONS_cit_top  = CIT_HAS_STA CIT_HAS_SKIP CIT_HAS_INT8OUT
+SYN_OPTIONS_cit_core = HAS_SKIP HAS_INT8OUT
+SYN_OPTIONS_cit_cmd  = HAS_STA HAS_SKIP HAS_INT8OUT
+SYN_OPTIONS_cit_stmu = HAS_STA
+SYN_OPTIONS_cit_rfu  = HAS_SKIP
+SYN_OPTIONS_cit_post = HAS_INT8OUT
+
+SYN_PARTS_DIR = $(abspath $(BUILD))/syn/parts
+STA          ?= sta
+
+# Linking all four cores at once needs more memory than these machines have free, so a
+# core is linked and timed on its own and joins cit_top as a timing model of its ports.
+# SYN_MODEL_PARTS= links the whole block instead.
+SYN_MODEL_PARTS ?= cit_core
+SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models/$(SYN_BUILD)
+
+# The largest parts come first, so that make -j starts them first.
+syn_is_model  = $(and $(filter $(1),$(SYN_MODEL_PARTS)),$(filter-out $(1),$(UNIT)))
+syn_tree      = $(if $(call syn_is_model,$(1)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree,$(part))) $(1))
+syn_models    = $(foreach part,$(SYN_PARTS_$(1)),$(if $(call syn_is_model,$(part)),$(part),$(call syn_models,$(part))))
+SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(SYN_MODELS_DIR)/$(part))
+syn_variant   = $(if $(SYN_OPTIONS_$(1)),$(SYN_BUILD),common)
+syn_netlist   = $(SYN_PARTS_DIR)/$(call syn_variant,$(1))/$(1)/linked.v
+syn_option    = $(or $(patsubst -GCIT_$(1)=%,%,$(filter -GCIT_$(1)=%,$(shell cat $(FLIST_$(2))))),1)
+syn_params    = $(foreach option,$(SYN_OPTIONS_$(1)),$(option) $(call syn_option,$(option:CIT_%=%),$(2)))
+SYN_NETLISTS  = $(foreach part,$(call syn_tree,$(UNIT)),$(call syn_netlist,$(part)))
+
 .PHONY: synth place pnr
 
+ifneq ($(SYN_PARTS_$(UNIT)),)
+synth: $(SYN_WORK)/link_timing.log
+else
 synth:
 	@mkdir -p $(SYN_WORK)
 	$(SYN_FLOW) synth
@@ -41,6 +80,7 @@ synth:
 	@{ grep "^SUMMARY" $(SYN_WORK)/synth_timing.log; grep -m 2 -E "^(Startpoint|Endpoint):" $(SYN_WORK)/synth_timing.log; } | \
 	  sed 's/^SUMMARY /$(UNIT) synth: /' | tee $(SYN_WORK)/synth_summary.txt
 	@grep -q 'SUMMARY setup_WC' $(SYN_WORK)/synth_timing.log
+endif
 
 # Placement alone, timed with estimated wires, for units too large to route here.
 place:
@@ -62,6 +102,58 @@ pnr:
 	  drc=$$(grep -c 'violation type' $$report || true); echo "$(UNIT) pnr: drc $$drc"; test "$$drc" -eq 0
 	@awk '/^SUMMARY (setup|hold)_/ { n++; if ($$3 !~ /^-?[0-9.]+$$/ || $$3 < 0) bad = 1 } \
 	  END { exit (n != 4 || bad) }' $(SYN_WORK)/pnr_timing.log
+
+# One part: the flow up to its Yosys netlist, with its own parts as black boxes, and the
+# netlist timed alone against the port budget.
+SYN_PART_FLOW = cd $(@D) && env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory \
+  -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+  WORK_HOME=$(@D) \
+  FLOW_HOME=$(FLOW_HOME) \
+  SYN_DIR=$(SYN_DIR) \
+  RTL_DIR=$(CURDIR)/rtl \
+  DESIGN_NAME=$(*F) \
+  VERILOG_FILES="$(sort $(abspath $(filter %.sv,$(shell cat $(FLIST_$(if $(filter common,$(*D)),default,$(*D))))) \
+    $(wildcard rtl/*_pkg.sv)))" \
+  VERILOG_TOP_PARAMS="$(call syn_params,$(*F),$(if $(filter common,$(*D)),default,$(*D)))" \
+  SYNTH_BLACKBOXES="$(SYN_PARTS_$(*F))" \
+  NUM_CORES=$(SYN_CORES)
+
+$(SYN_PARTS_DIR)/%/netlist.v:
+	@mkdir -p $(@D)
+	$(SYN_PART_FLOW) $(@D)/results/asap7/$(*F)/base/1_2_yosys.v > $(@D)/synth.log 2>&1
+	cp $(@D)/results/asap7/$(*F)/base/1_2_yosys.v $@
+
+# OpenSTA reads no parameter values on an instance, so they are dropped. Every part is
+# synthesized with the values that its parent passes.
+$(SYN_PARTS_DIR)/%/linked.v: $(SYN_PARTS_DIR)/%/netlist.v
+	awk '/^  [A-Za-z_0-9]+ #\($$/ { sub(/ #\($$/, ""); name = $$0; skip = 1; next } \
+	  skip && /^  \) / { sub(/^  \)/, name); skip = 0 } !skip' $< > $@
+
+$(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
+	$(SYN_PART_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_DIR)/link.tcl \
+	  RUN_LOG_NAME_STEM=part SYN_NETLISTS=$< SYN_PARTS=$(*F) SYN_BLACK_BOXES="$(SYN_PARTS_$(*F))" \
+	  > $@.tmp 2>&1
+	@grep -q 'SUMMARY setup_WC' $@.tmp
+	@mv $@.tmp $@
+	@grep -h "Elapsed time" $(@D)/synth.log | sed 's/^/$(*F) $(*D): /'
+	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(*F) $(*D): /'
+
+# The linked netlist is timed by OpenSTA under the flow's environment, at both corners.
+$(SYN_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
+    $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log)
+	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_DIR)/link.tcl \
+	  RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
+	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(SYN_MODELS_DIR)/$(UNIT))" \
+	  > $@.tmp 2>&1
+	@grep -q 'SUMMARY setup_WC' $@.tmp
+	@mv $@.tmp $@
+	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(UNIT) $(SYN_BUILD): /' | tee $(SYN_WORK)/synth_summary.txt
+
+$(SYN_MODELS_DIR)/%_WC.lib:
+	$(MAKE) synth UNIT=$(*F) SYN_BUILD=$(SYN_BUILD)
+	test -f $@
 
 # RAM WRAPPER CHECK
 # Each shape that the RTL instantiates is synthesized with its macros and simulated against

@@ -1,0 +1,127 @@
+# Links the part netlists of one unit into a hierarchical netlist and times it at both corners.
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+
+# A part given as a timing model is read as a Liberty cell per corner.
+foreach model [split [string trim [expr {[info exists ::env(SYN_MODELS)] ? $::env(SYN_MODELS) : ""}]]] {
+  foreach corner $::env(CORNERS) {
+    read_liberty -corner $corner [file join $model [file tail $model]_$corner.lib]
+  }
+}
+
+foreach netlist $::env(SYN_NETLISTS) {
+  read_verilog $netlist
+}
+# A part timed alone keeps its own parts as black boxes. A linked unit must resolve them all.
+if {[info exists ::env(SYN_BLACK_BOXES)] && $::env(SYN_BLACK_BOXES) ne ""} {
+  link_design $::env(DESIGN_NAME)
+} else {
+  link_design -no_black_boxes $::env(DESIGN_NAME)
+}
+read_sdc $::env(SDC_FILE)
+
+# Only data pins are timed before placement. The reset nets are still unbuffered, so the
+# reset port and the recovery and removal checks are left out here.
+set_false_path -from [get_ports -quiet rst_n]
+set sta_recovery_removal_checks_enabled 0
+
+proc instances_of {part} {
+  if {$part eq $::env(DESIGN_NAME)} {
+    return [list ""]
+  }
+  return [get_cells -hierarchical -filter "ref_name == $part" *]
+}
+
+proc leaf_cells {instance pattern} {
+  set prefix [expr {$instance eq "" ? "" : "[get_full_name $instance]/"}]
+  return [get_cells -quiet -filter "is_hierarchical == false && ref_name =~ $pattern" "$prefix*"]
+}
+
+proc part_pins {part direction} {
+  set pins {}
+  foreach instance [instances_of $part] {
+    lappend pins {*}[get_pins -quiet -filter "direction == $direction" -of_objects $instance]
+  }
+  return $pins
+}
+
+# CELLS PER PART
+# A part's own cells are counted in its first instance, without the parts under it.
+set total_cells 0
+set total_macros 0
+foreach part $::env(SYN_PARTS) {
+  set instances [llength [instances_of $part]]
+  set first [lindex [instances_of $part] 0]
+  set cells [llength [leaf_cells $first *]]
+  set macros [llength [leaf_cells $first fake*]]
+  incr total_cells [expr {$cells * $instances}]
+  incr total_macros [expr {$macros * $instances}]
+  puts "PART $part instances $instances cells $cells macros $macros"
+}
+puts "SUMMARY cells $total_cells"
+puts "SUMMARY macros $total_macros"
+
+# SLACK PER CORNER
+foreach scene $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set path_end [lindex [find_timing_paths -path_delay $delay -scenes $scene -sort_by_slack] 0]
+    if {$path_end eq ""} {
+      puts "SUMMARY ${check}_$scene unconstrained"
+    } else {
+      puts "SUMMARY ${check}_$scene [sta::format_time [$path_end slack] 1]"
+    }
+  }
+}
+
+# CROSSINGS
+# The worst setup path at WC and hold path at BC into and out of every part, which its own
+# run timed against the port budget only.
+foreach part $::env(SYN_PARTS) {
+  if {$part eq $::env(DESIGN_NAME)} {
+    continue
+  }
+  foreach {direction label} {input into output out_of} {
+    set pins [part_pins $part $direction]
+    foreach {check delay scene} {setup max WC hold min BC} {
+      set path_end [lindex [find_timing_paths -through $pins -path_delay $delay -scenes $scene \
+                              -sort_by_slack] 0]
+      if {$path_end eq ""} {
+        puts "CROSSING ${label}_$part ${check}_$scene unconstrained"
+      } else {
+        puts "CROSSING ${label}_$part ${check}_$scene [sta::format_time [$path_end slack] 1]\
+              [get_full_name [[$path_end startpoint] pin]] [get_full_name [[$path_end endpoint] pin]]"
+      }
+    }
+  }
+}
+
+# WORST PATHS
+puts "WORST setup_WC"
+report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
+puts "WORST hold_BC"
+report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
+report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1
+report_checks -path_delay min -scenes BC -digits 1
+
+# FAILING ENDPOINTS
+set failing [find_timing_paths -path_delay max -scenes WC -group_path_count 10000 -endpoint_path_count 1 \
+               -slack_max 0 -sort_by_slack]
+puts "SUMMARY failing_setup_WC [llength $failing]"
+puts "FAILING setup_WC"
+report_checks -path_delay max -scenes WC -group_path_count 10000 -endpoint_path_count 1 -slack_max 0 \
+  -format end -digits 1
+
+# TIMING MODEL
+# The interface timing of the linked unit at each corner, for a parent too large to link whole.
+if {[info exists ::env(SYN_MODEL_DIR)] && $::env(SYN_MODEL_DIR) ne ""} {
+  file mkdir $::env(SYN_MODEL_DIR)
+  foreach scene $::env(CORNERS) {
+    write_timing_model -scene $scene -library_name $::env(DESIGN_NAME)_$scene -cell_name $::env(DESIGN_NAME) \
+      [file join $::env(SYN_MODEL_DIR) $::env(DESIGN_NAME)_$scene.lib]
+  }
+}
