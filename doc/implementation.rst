@@ -11,7 +11,8 @@ variables, so a unit is taken through the flow by name.
 
    make synth UNIT=cit_fp32_add                  # synthesis, timed at both corners
    make synth UNIT=cit_top SYN_BUILD=minimal     # top level, all options 0
-   make synth UNIT=cit_top SYNTH_HIERARCHICAL=1  # top level, unit hierarchy kept
+   make -j2 synth UNIT=cit_top                   # parts in parallel, linked and timed in OpenSTA
+   make synth-part UNIT=cit_fmcu_dpu             # one part of the top level, timed alone
    make place UNIT=cit_fmcu_dpu                  # placement only, estimated wires
    make pnr UNIT=cit_fp32_add                    # through detailed route and final report
    make ram-check                                # RAM wrappers against their macro netlists
@@ -315,83 +316,233 @@ serves (see Global buffer).
 Whole block
 -----------
 
-``make synth UNIT=cit_top`` is the command that synthesizes and times the
-whole block, and ``SYNTH_HIERARCHICAL=1`` keeps the unit hierarchy so that
-every cell of the timing report is counted against its unit. The command does
-not run to the end on these machines (8 cores and 24 GB, shared by up to eight
-builds). The first two attempts read the RTL of commit 0283dab under a load
-average between 25 and 47.
+One Yosys process cannot take the whole block on these machines (8 cores and
+24 GB, shared by up to eight builds). A flattened core held 8.4 GB and had
+taken 44 minutes to reach technology mapping when it was stopped, and with
+``SYNTH_HIERARCHICAL=1`` the flow still maps every unit in one process, where
+ABC was still working on one core after 2 hours 21 minutes.
+``make synth UNIT=cit_top`` therefore times the block the way a hierarchical
+sign-off does:
+
+* Every distinct unit, called a part here, is synthesized once in its own
+  run of the flow, with ``syn/config.mk`` and ``syn/constraints.sdc``. The
+  parts below it are black boxes (the flow's ``SYNTH_BLACKBOXES``), so
+  ``cit_fmcu``, ``cit_core`` and ``cit_top`` are synthesized with their own
+  logic only.
+* A part that a build option reaches is synthesized once per build, with the
+  values that its parent passes in that build. Every other part is
+  synthesized once for both builds.
+* Each part netlist is timed alone against the port budget of the SDC, with
+  its black boxes left open.
+* The part netlists are linked into one hierarchical netlist and timed in
+  OpenSTA (``syn/link.tcl``), setup at WC and hold at BC, with the clock,
+  port delays, drive and load of the SDC.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Stopped after
-     - Resident memory
-     - Where it stopped
-   * - ``make synth UNIT=cit_top SYN_CORES=2``
-     - 20 minutes
-     - 2.6 GB
-     - Yosys' coarse passes (FSM extraction)
-   * - ``make synth UNIT=cit_top SYN_CORES=2 SYNTH_HIERARCHICAL=1``
-     - 66 minutes
-     - 0.4 GB
-     - Yosys' coarse passes (resource sharing), first of two
+   * - Part
+     - Black boxes
+     - Synthesized
+     - Instances in ``cit_top``
+   * - ``cit_fmcu_dpu``
+     - none
+     - once
+     - 32
+   * - ``cit_fmcu``
+     - ``cit_fmcu_dpu``
+     - once
+     - 4
+   * - ``cit_rfu``
+     - none
+     - per build (``HAS_SKIP``)
+     - 4
+   * - ``cit_post``
+     - none
+     - per build (``HAS_INT8OUT``)
+     - 4
+   * - ``cit_sas``, ``cit_pquant``
+     - none
+     - once
+     - 4
+   * - ``cit_core``
+     - ``cit_fmcu``, ``cit_rfu``, ``cit_post``, ``cit_sas``, ``cit_pquant``
+     - per build (``HAS_SKIP``, ``HAS_INT8OUT``)
+     - 4
+   * - ``cit_gbuf``, ``cit_kvq``, ``cit_dma``
+     - none
+     - once
+     - 1
+   * - ``cit_stmu``
+     - none
+     - per build (``HAS_STA``)
+     - 1
+   * - ``cit_cmd``
+     - none
+     - per build (all three options)
+     - 1
+   * - ``cit_top``
+     - the six units
+     - per build
+     - 1
 
-A single core shows why the whole block is out of reach. Its flat synthesis
-(see Core) took 44 minutes to reach technology mapping and held 8.4 GB when it
-was stopped there. The block holds four such cores beside the global buffer,
-the quantizer, the DMA and the tile manager, so one Yosys process for it would
-need about four times that memory, more than the 24 GB of the machine. The
-hierarchical mode of the flow still maps the whole design in one process. We
-therefore
-time the two largest units, ``cit_core`` and ``cit_gbuf``, whole, each from
-the same configuration and constraints as every other run.
-``make synth UNIT=cit_top SYN_BUILD=minimal`` was not started.
+The parts are independent make prerequisites, largest first, so
+``make -j2 synth UNIT=cit_top`` runs two of them at a time.
+``make synth-part UNIT=<part>`` runs one. A part works in
+``$(BUILD)/syn/parts/<build>/<part>/``, where the build is ``common`` for a
+part that is the same in both builds, and leaves ``synth.log`` and
+``timing.log`` there. A linked run writes ``link_timing.log`` and
+``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give the
+cells and macros of every part, the worst setup and hold slack at each
+corner, the worst path into and out of every part, the ten worst setup
+endpoints at WC with their full paths, the ten worst hold endpoints at BC and
+every failing setup endpoint at WC.
 
-The SAT-based resource sharing pass of Yosys is skipped for ``cit_core`` and
-``cit_top`` (``SYNTH_NOSHARE_UNITS`` in ``syn/config.mk``). The first core run
-was still in that pass after 6 minutes, and the hierarchical top-level run
-stopped in it. Skipping it can only cost the area of operators that would
-have been shared.
+The timing is taken before placement, and three things follow from that:
 
-Core
+* Only data pins are timed. The reset nets are not buffered yet, so the
+  reset port is a false path and recovery and removal checks are off, as in
+  the report of a single unit.
+* Clocks are ideal and wires carry no load. A net between two parts is not
+  buffered across the boundary, so its driver sees every pin that it reaches.
+* OpenSTA reads no parameter values on an instance, so they are removed from
+  the netlists before linking (``linked.v`` beside each ``netlist.v``). Each
+  part was synthesized with the values on its instances, except
+  ``CORE_ID`` of ``cit_core``, which its logic does not use.
+
+The whole netlist does not fit in the memory of these machines.
+``make synth UNIT=cit_fmcu`` links one FMCU (657,281 cells) and peaked at
+3.2 GB in OpenSTA. The four FMCUs alone hold 2.6 million cells, so the block
+would need more than 13 GB, while the free memory of the machine stayed
+between 0 and 9 GB during these runs. ``make synth UNIT=cit_top`` therefore
+links and times one core on its own (``make synth UNIT=cit_core``), writes a
+timing model of the core's ports at each corner with ``write_timing_model``,
+and times ``cit_top`` with four instances of that model. Paths inside a core
+are timed in the core run and paths between a core and the other units in
+the top run. ``SYN_MODEL_PARTS=`` links the whole netlist instead.
+
+Runs
 ~~~~
 
-``make synth UNIT=cit_core`` takes one core whole, with its scheduler and
-buffers, the eight dot-product units, the softmax unit, the P quantizer and
-Post. The runs below read the current RTL on two cores under a load average
-between 17 and 34.
+Every run below read the RTL of commit 555b9c3 on the default build, under a
+load average between 30 and 45 and with the free memory of the machine at
+times below 1 GB. Times are wall clock on two cores, memory is the peak
+resident size of Yosys.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Time
-     - Peak resident memory
+   * - Part
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Time, memory
+     - Target
+   * - ``cit_fmcu_dpu``
+     - 69,682
+     - +545.5
+     - +35.3
+     - +1,305.6
+     - +30.8
+     - 14 min 21 s, 0.5 GB
+     - ``make synth-part UNIT=cit_fmcu_dpu``
+   * - ``cit_fmcu``, own logic
+     - 99,825
+     - +1,654.6
+     - +40.6
+     - +1,834.5
+     - +44.1
+     - 3 min 56 s, 0.4 GB
+     - ``make synth-part UNIT=cit_fmcu``
+
+Neither part has a macro. The ``cit_fmcu_dpu`` figures match its unit run
+under Synthesis results. Timed alone, its worst path starts at a stage-1
+operand port with the 500 ps input budget.
+
+``make synth UNIT=cit_fmcu`` links the FMCU with its eight DPUs (657,281
+cells, no macros) and times it at a peak of 3.2 GB in OpenSTA. Here the stage-1
+operands of each DPU come from the select flops of ``cit_fmcu`` and no longer
+from a port with a 500 ps budget.
+
+.. list-table:: ``make synth UNIT=cit_fmcu``
+   :header-rows: 1
+
+   * - Check
+     - WC
+     - BC
+   * - Worst setup slack (ps)
+     - +942.9
+     - +1,753.4
+   * - Worst hold slack (ps)
+     - +40.6
+     - +30.8
+
+The worst setup path starts at a select flop of ``cit_fmcu``
+(``g_dpu[0].wide_s1[613]``) and runs through a lane multiplier and the part
+sum of DPU 0 into ``part_s2[127]``, with 1,537.6 ps of logic and no net
+above a fanout of 9. The ten worst setup endpoints at WC are that flop in all
+eight DPUs (+942.9 ps) and ``term_s7[85]`` of DPUs 0 and 1 (+943.9 ps), so
+the eight copies time alike. The ten worst hold endpoints at BC are the
+``control_q`` flops of DPU 0 (+30.8 ps).
+
+.. list-table:: Paths across the DPU boundary, ``make synth UNIT=cit_fmcu``
+   :header-rows: 1
+
+   * - Crossing
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``cit_fmcu`` select flops into the DPUs
+     - +942.9
+     - +38.7
+   * - DPU results to the ``fmcu_rfu_result`` port
+     - +1,895.5
+     - +65.5
+
+What did not finish
+~~~~~~~~~~~~~~~~~~~
+
+The memory of the machine ran out three times during these runs. Each time
+we stopped a part of our own to keep the free memory above zero, and the
+parts below did not finish in the time available.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part or run
      - State
-   * - ``make synth UNIT=cit_core SYN_CORES=2`` with resource sharing
-     - 12 minutes
-     - 2.7 GB
-     - stopped in the resource sharing pass
-   * - ``make synth UNIT=cit_core SYN_CORES=2``
-     - 62 minutes
-     - 8.4 GB
-     - stopped 17 minutes into ABC, when the free memory of the machine fell
-       under 3 GB
-   * - ``make synth UNIT=cit_core SYN_CORES=2 SYNTH_HIERARCHICAL=1``
-     - 2 h 21 min, stopped
-     - 4.0 GB before ABC
-     - stopped in ABC (one unit at a time), at the Post unit of the core
+   * - ``cit_sas``
+     - fails in the flow's ``check -assert`` after 18 minutes, see below
+   * - ``cit_rfu`` (default)
+     - stopped after 1 hour 18 minutes in ABC, at 1.7 GB, when the free
+       memory fell to zero
+   * - ``cit_pquant``
+     - stopped twice for memory, the first time in ABC
+   * - ``cit_post`` (default)
+     - stopped once for memory before ABC, restarted, and still in Yosys' coarse passes when this was written
+   * - ``cit_stmu`` (default)
+     - in ABC when this was written
+   * - ``cit_cmd`` (default), ``cit_dma``
+     - queued behind ``cit_stmu``, not started
+   * - ``cit_gbuf``, ``cit_kvq``, ``cit_core`` and ``cit_top`` own logic
+     - not started
+   * - every part of the minimal build
+     - not started
+   * - ``make synth UNIT=cit_core``, its timing model, and
+       ``make synth UNIT=cit_top`` for either build
+     - not run, because their parts are missing
 
-The hierarchical run finished its resource sharing pass, which works unit by
-unit there, within 3 minutes, and it keeps the units apart through technology
-mapping, so ABC maps one unit at a time. It reached flop mapping in 25 minutes, against 44 minutes for the flat
-run to reach ABC.
-
-The hierarchical run was stopped after 2 hours 21 minutes, still in ABC, so
-the core has no timed netlist, and no cell counts per unit, slack or worst
-paths are given for it.
+``cit_sas`` cannot be synthesized as it stands. In ``cit_sas_flow`` the
+reset branch of ``flow_dispatch_p_row_groups`` loads the input
+``dispatch_flow_p_claim_row_group``, which is not a constant, so Yosys infers
+eight flops with an asynchronous load (``$_ALDFFE_PNP_``). ASAP7 has no such
+cell, and the flow stops at ``check -assert`` with 8 unmapped cells. If no
+PV dispatch reads the counter before the first P claim of its parity loads
+it, a reset to zero is the fix. That has to be confirmed in the scheduler,
+and the change was not made here, because the top-level tests could not be
+run on it in the time available. ``make elab`` does not catch
+this, because it checks for latches and not for asynchronous loads.
 
 Global buffer
 ~~~~~~~~~~~~~
@@ -550,16 +701,22 @@ read-ready path of the global buffer after placement (-81.2 ps, above). It
 is not fixed. The fix is in the RTL: register the crossbar's grant, so that a
 read ready depends only on flops and the requester's own valid, at the cost
 of one cycle of read latency, which changes the core's read pipeline and
-needs target 1 measured again. No timing exception is set. The following
-paths are not yet timed and stay open:
+needs target 1 measured again. No timing exception is set.
 
-* Every path of ``cit_top`` that crosses a unit boundary. The port budget of
-  a fifth of the period on each side is an assumption until the whole block
-  is timed. This includes the broadcast of a KV word from the global buffer
-  to the four cores.
-* Inside ``cit_core``, until its run finishes: the QK/PV operand select into
-  the stage-1 flops of ``cit_fmcu`` (8 units of 128 lanes), and the paths
-  between ``cit_sas``, ``cit_rfu`` and the output accumulator.
+The operand select of ``cit_fmcu`` is now timed. The QK/PV select from the
+scheduler's beat into the stage-1 flops of all 8 x 128 lanes keeps
++1,654.6 ps at WC against the 500 ps input budget
+(``make synth-part UNIT=cit_fmcu``), and the stage-1 flops into the
+multipliers of the eight DPUs keep +942.9 ps (``make synth UNIT=cit_fmcu``). The
+following paths are still untimed, because the parts on them did not finish
+synthesis (see Whole block):
+
+* The beat from ``cit_sas`` into that select, which is timed only against
+  the port budget.
+* Every path of ``cit_top`` that crosses a unit boundary, the broadcast of a
+  KV word from the global buffer to the four cores among them.
+* The paths between ``cit_sas``, ``cit_rfu`` and the output accumulator.
+* The address pipeline of ``cit_stmu`` into ``cit_dma``.
 
 Layout
 ------
@@ -591,12 +748,11 @@ safe, and one with less must be checked after placement.
 Not run
 -------
 
-* ``make synth UNIT=cit_top`` does not run to the end here, as described
-  under Whole block, and ``make synth UNIT=cit_top SYN_BUILD=minimal`` was
-  not run. The top level elaborates, and no array of more than 4,096 bits is
-  left outside the RAM wrappers.
-* ``make synth UNIT=cit_core SYNTH_HIERARCHICAL=1`` was stopped in ABC
-  after 2 hours 21 minutes, as described under Core.
+* ``make synth UNIT=cit_top`` did not run to the end for either build. Of
+  its parts, ``cit_fmcu_dpu`` and ``cit_fmcu`` were synthesized and
+  timed, ``cit_sas`` fails synthesis, and the rest were stopped or not
+  started (Whole block, What did not finish). The top level elaborates, and
+  no array of more than 4,096 bits is left outside the RAM wrappers.
 * Layout was run for ``cit_fp32_add`` only. ``cit_fmcu_dpu`` and ``cit_cmd``
   were placed. The clock tree of ``cit_fmcu_dpu`` was built only for its
   earlier version.

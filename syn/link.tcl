@@ -38,7 +38,7 @@ proc instances_of {part} {
 
 proc leaf_cells {instance pattern} {
   set prefix [expr {$instance eq "" ? "" : "[get_full_name $instance]/"}]
-  return [get_cells -quiet -filter "is_hierarchical == false && ref_name =~ $pattern" "$prefix*"]
+  return [get_cells -quiet -filter "is_hierarchical == 0 && ref_name =~ $pattern" "$prefix*"]
 }
 
 proc part_pins {part direction} {
@@ -93,7 +93,7 @@ foreach part $::env(SYN_PARTS) {
         puts "CROSSING ${label}_$part ${check}_$scene unconstrained"
       } else {
         puts "CROSSING ${label}_$part ${check}_$scene [sta::format_time [$path_end slack] 1]\
-              [get_full_name [[$path_end startpoint] pin]] [get_full_name [[$path_end endpoint] pin]]"
+              [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]"
       }
     }
   }
@@ -109,11 +109,11 @@ report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_cou
 report_checks -path_delay min -scenes BC -digits 1
 
 # FAILING ENDPOINTS
-set failing [find_timing_paths -path_delay max -scenes WC -group_path_count 10000 -endpoint_path_count 1 \
+set failing [find_timing_paths -path_delay max -scenes WC -group_path_count 1000 -endpoint_path_count 1 \
                -slack_max 0 -sort_by_slack]
 puts "SUMMARY failing_setup_WC [llength $failing]"
 puts "FAILING setup_WC"
-report_checks -path_delay max -scenes WC -group_path_count 10000 -endpoint_path_count 1 -slack_max 0 \
+report_checks -path_delay max -scenes WC -group_path_count 1000 -endpoint_path_count 1 -slack_max 0 \
   -format end -digits 1
 
 # TIMING MODEL

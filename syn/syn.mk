@@ -68,7 +68,10 @@ syn_option    = $(or $(patsubst -GCIT_$(1)=%,%,$(filter -GCIT_$(1)=%,$(shell cat
 syn_params    = $(foreach option,$(SYN_OPTIONS_$(1)),$(option) $(call syn_option,$(option:CIT_%=%),$(2)))
 SYN_NETLISTS  = $(foreach part,$(call syn_tree,$(UNIT)),$(call syn_netlist,$(part)))
 
-.PHONY: synth place pnr
+.PHONY: synth synth-part place pnr
+
+# One part alone, as make synth UNIT=cit_top runs it.
+synth-part: $(patsubst %/linked.v,%/timing.log,$(call syn_netlist,$(UNIT)))
 
 ifneq ($(SYN_PARTS_$(UNIT)),)
 synth: $(SYN_WORK)/link_timing.log
@@ -123,6 +126,8 @@ $(SYN_PARTS_DIR)/%/netlist.v:
 	@mkdir -p $(@D)
 	$(SYN_PART_FLOW) $(@D)/results/asap7/$(*F)/base/1_2_yosys.v > $(@D)/synth.log 2>&1
 	cp $(@D)/results/asap7/$(*F)/base/1_2_yosys.v $@
+
+.PRECIOUS: $(SYN_PARTS_DIR)/%/netlist.v $(SYN_PARTS_DIR)/%/linked.v
 
 # OpenSTA reads no parameter values on an instance, so they are dropped. Every part is
 # synthesized with the values that its parent passes.
