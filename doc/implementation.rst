@@ -412,7 +412,7 @@ The timing is taken before placement, and three things follow from that:
 
 The whole netlist does not fit in the memory of these machines.
 ``make synth UNIT=cit_fmcu`` links one FMCU (657,281 cells) and peaked at
-3.2 GB in OpenSTA. The four FMCUs alone hold 2.6 million cells, so the block
+3.3 GB in OpenSTA. The four FMCUs alone hold 2.6 million cells, so the block
 would need more than 13 GB, while the free memory of the machine stayed
 between 0 and 9 GB during these runs. ``make synth UNIT=cit_top`` therefore
 links and times one core on its own (``make synth UNIT=cit_core``), writes a
@@ -462,7 +462,8 @@ under Synthesis results. Timed alone, its worst path starts at a stage-1
 operand port with the 500 ps input budget.
 
 ``make synth UNIT=cit_fmcu`` links the FMCU with its eight DPUs (657,281
-cells, no macros) and times it at a peak of 3.2 GB in OpenSTA. Here the stage-1
+cells, no macros) and times it in 12 minutes at a peak of 3.3 GB in OpenSTA.
+No setup endpoint fails at WC. Here the stage-1
 operands of each DPU come from the select flops of ``cit_fmcu`` and no longer
 from a port with a 500 ps budget.
 
@@ -503,9 +504,9 @@ the eight copies time alike. The ten worst hold endpoints at BC are the
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-The memory of the machine ran out three times during these runs. Each time
-we stopped a part of our own to keep the free memory above zero, and the
-parts below did not finish in the time available.
+The free memory of the machine fell to between 0 and 1.3 GB three times
+during these runs. Each time we stopped parts of our own, and the parts
+below did not finish in the time available.
 
 .. list-table::
    :header-rows: 1
@@ -520,7 +521,8 @@ parts below did not finish in the time available.
    * - ``cit_pquant``
      - stopped twice for memory, the first time in ABC
    * - ``cit_post`` (default)
-     - stopped once for memory before ABC, restarted, and still in Yosys' coarse passes when this was written
+     - stopped once for memory before ABC, restarted, and still in Yosys'
+       coarse passes when this was written
    * - ``cit_stmu`` (default)
      - in ABC when this was written
    * - ``cit_cmd`` (default), ``cit_dma``
