@@ -456,10 +456,21 @@ resident size of Yosys.
      - +44.1
      - 3 min 56 s, 0.4 GB
      - ``make synth-part UNIT=cit_fmcu``
+   * - ``cit_stmu`` (default)
+     - 150,273
+     - +635.3
+     - +64.5
+     - +1,102.7
+     - +34.8
+     - 42 min, 0.7 GB
+     - ``make synth-part UNIT=cit_stmu``
 
-Neither part has a macro. The ``cit_fmcu_dpu`` figures match its unit run
-under Synthesis results. Timed alone, its worst path starts at a stage-1
-operand port with the 500 ps input budget.
+None of these parts has a macro. The ``cit_fmcu_dpu`` figures match its unit
+run under Synthesis results. Timed alone, its worst path starts at a stage-1
+operand port with the 500 ps input budget. The worst paths of ``cit_stmu``
+run from the ``cmd_unit_drain`` port into the held-slot and drain flops
+(``slot_held_q``, ``drain_op``). Its address pipeline is not among its ten
+worst setup endpoints, so it keeps more than +652.4 ps at WC.
 
 ``make synth UNIT=cit_fmcu`` links the FMCU with its eight DPUs (657,281
 cells, no macros) and times it in 12 minutes at a peak of 3.3 GB in OpenSTA.
@@ -523,10 +534,8 @@ below did not finish in the time available.
    * - ``cit_post`` (default)
      - stopped once for memory before ABC, restarted, and still in Yosys'
        coarse passes when this was written
-   * - ``cit_stmu`` (default)
-     - in ABC when this was written
    * - ``cit_cmd`` (default), ``cit_dma``
-     - queued behind ``cit_stmu``, not started
+     - started after ``cit_stmu``, not finished when this was written
    * - ``cit_gbuf``, ``cit_kvq``, ``cit_core`` and ``cit_top`` own logic
      - not started
    * - every part of the minimal build
@@ -718,7 +727,9 @@ synthesis (see Whole block):
 * Every path of ``cit_top`` that crosses a unit boundary, the broadcast of a
   KV word from the global buffer to the four cores among them.
 * The paths between ``cit_sas``, ``cit_rfu`` and the output accumulator.
-* The address pipeline of ``cit_stmu`` into ``cit_dma``.
+* The address pipeline of ``cit_stmu`` into ``cit_dma``. Inside
+  ``cit_stmu`` it keeps more than +652.4 ps at WC
+  (``make synth-part UNIT=cit_stmu``).
 
 Layout
 ------
@@ -751,7 +762,7 @@ Not run
 -------
 
 * ``make synth UNIT=cit_top`` did not run to the end for either build. Of
-  its parts, ``cit_fmcu_dpu`` and ``cit_fmcu`` were synthesized and
+  its parts, ``cit_fmcu_dpu``, ``cit_fmcu`` and ``cit_stmu`` were synthesized and
   timed, ``cit_sas`` fails synthesis, and the rest were stopped or not
   started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
