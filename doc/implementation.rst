@@ -464,13 +464,25 @@ resident size of Yosys.
      - +34.8
      - 42 min, 0.7 GB
      - ``make synth-part UNIT=cit_stmu``
+   * - ``cit_cmd`` (default)
+     - 54,884
+     - +154.0
+     - +48.3
+     - +1,133.9
+     - +36.2
+     - 8 min 55 s, 0.7 GB
+     - ``make synth-part UNIT=cit_cmd``
 
 None of these parts has a macro. The ``cit_fmcu_dpu`` figures match its unit
 run under Synthesis results. Timed alone, its worst path starts at a stage-1
 operand port with the 500 ps input budget. The worst paths of ``cit_stmu``
 run from the ``cmd_unit_drain`` port into the held-slot and drain flops
 (``slot_held_q``, ``drain_op``). Its address pipeline is not among its ten
-worst setup endpoints, so it keeps more than +652.4 ps at WC.
+worst setup endpoints, so it keeps more than +652.4 ps at WC. The worst path
+of ``cit_cmd`` runs from the ``core_cmd_mac_active`` port into the
+performance counter ``u_regs.perf_count_q``. It keeps only +154.0 ps against
+the 500 ps input budget, less than a third of the period, so it must be
+checked again after placement.
 
 ``make synth UNIT=cit_fmcu`` links the FMCU with its eight DPUs (657,281
 cells, no macros) and times it in 12 minutes at a peak of 3.3 GB in OpenSTA.
@@ -534,8 +546,8 @@ below did not finish in the time available.
    * - ``cit_post`` (default)
      - stopped once for memory before ABC, restarted, and still in Yosys'
        coarse passes when this was written
-   * - ``cit_cmd`` (default), ``cit_dma``
-     - started after ``cit_stmu``, not finished when this was written
+   * - ``cit_dma``
+     - started after ``cit_cmd``, not finished when this was written
    * - ``cit_gbuf``, ``cit_kvq``, ``cit_core`` and ``cit_top`` own logic
      - not started
    * - every part of the minimal build
@@ -762,9 +774,9 @@ Not run
 -------
 
 * ``make synth UNIT=cit_top`` did not run to the end for either build. Of
-  its parts, ``cit_fmcu_dpu``, ``cit_fmcu`` and ``cit_stmu`` were synthesized and
-  timed, ``cit_sas`` fails synthesis, and the rest were stopped or not
-  started (Whole block, What did not finish). The top level elaborates, and
+  its parts, ``cit_fmcu_dpu``, ``cit_fmcu``, ``cit_stmu`` and ``cit_cmd`` were
+  synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
+  stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
 * Layout was run for ``cit_fp32_add`` only. ``cit_fmcu_dpu`` and ``cit_cmd``
   were placed. The clock tree of ``cit_fmcu_dpu`` was built only for its
