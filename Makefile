@@ -44,6 +44,7 @@ tables:
 -include dv/model/model.mk
 -include dv/formal/formal.mk
 -include syn/syn.mk
+-include syn/signoff.mk
 -include dv/coverage/coverage.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)

@@ -51,18 +51,6 @@ place:
 	  sed 's/^SUMMARY /$(UNIT) place: /' | tee $(SYN_WORK)/place_summary.txt
 	@grep -q 'SUMMARY setup_WC' $(SYN_WORK)/place_timing.log
 
-# A layout passes with every net routed, no router DRC violation, and no negative setup or
-# hold slack at either corner.
-pnr:
-	@mkdir -p $(SYN_WORK)
-	$(SYN_FLOW) finish
-	$(call SYN_REPORT,final) > $(SYN_WORK)/pnr_timing.log 2>&1
-	@grep '^SUMMARY' $(SYN_WORK)/pnr_timing.log | sed 's/^SUMMARY /$(UNIT) pnr: /' | tee $(SYN_WORK)/pnr_summary.txt
-	@report=$(SYN_WORK)/reports/asap7/$(UNIT)/base/5_route_drc.rpt; test -f $$report; \
-	  drc=$$(grep -c 'violation type' $$report || true); echo "$(UNIT) pnr: drc $$drc"; test "$$drc" -eq 0
-	@awk '/^SUMMARY (setup|hold)_/ { n++; if ($$3 !~ /^-?[0-9.]+$$/ || $$3 < 0) bad = 1 } \
-	  END { exit (n != 4 || bad) }' $(SYN_WORK)/pnr_timing.log
-
 # RAM WRAPPER CHECK
 # Each shape that the RTL instantiates is synthesized with its macros and simulated against
 # the behavioural model of the wrapper.

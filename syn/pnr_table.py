@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+SUMMARY_KEYS = ("cells", "macros", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "failing_setup_WC")
+NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
+ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\..*Peak memory: ([0-9]+)KB\.$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_summary(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    summary = {}
+    for line in path.read_text().splitlines():
+        if not line.startswith("SUMMARY "):
+            continue
+        fields = line.split()
+        if len(fields) != 3 or fields[1] not in SUMMARY_KEYS or not NUMBER.match(fields[2]):
+            raise ReportError(f"unparsed line in {path.name}: {line}")
+        summary[fields[1]] = float(fields[2])
+    missing = [key for key in SUMMARY_KEYS if key not in summary]
+    if missing:
+        raise ReportError(f"{path.name} has no {', '.join(missing)}")
+    return summary
+
+
+def count_drc(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+
+
+def read_route(logs, results):
+    log = logs / "5_2_route.log"
+    metrics = logs / "5_2_route.json"
+    for path in (log, metrics, results / "5_2_route.odb", results / "6_final.spef"):
+        if not path.is_file():
+            raise ReportError(f"missing {path}")
+    data = json.loads(metrics.read_text())
+    if "detailedroute__route__net" not in data:
+        raise ReportError(f"{metrics.name} has no detailedroute__route__net")
+    unrouted = sum(1 for line in log.read_text().splitlines() if "is not routed" in line)
+    return int(data["detailedroute__route__net"]), unrouted
+
+
+def read_cost(logs):
+    # Every finished step log ends with the elapsed time and peak memory of its tool.
+    seconds = 0.0
+    peak_kb = 0
+    steps = 0
+    for path in sorted(logs.glob("*.log")):
+        if path.name.endswith(".tmp.log"):
+            continue
+        for line in path.read_text(errors="replace").splitlines():
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(memory))
+                steps += 1
+    if steps == 0:
+        raise ReportError(f"no step times in {logs}")
+    return seconds, peak_kb
+
+
+def evaluate(work, run):
+    unit, build, parent = (run.split("@") + [""])[:3]
+    size = f"part of {parent}" if parent else "full"
+    folder = work / f"{unit}_{build}"
+    logs = folder / "logs" / "asap7" / unit / "base"
+    results = folder / "results" / "asap7" / unit / "base"
+    reports = folder / "reports" / "asap7" / unit / "base"
+    row = {"unit": unit, "build": build, "size": size}
+    try:
+        summary = read_summary(folder / "pnr_timing.log")
+        nets, unrouted = read_route(logs, results)
+        drc = count_drc(reports / "5_route_drc.rpt")
+        seconds, peak_kb = read_cost(logs)
+    except (ReportError, ValueError, OSError) as error:
+        row["error"] = str(error)
+        return row
+    row.update(
+        cells=int(summary["cells"]),
+        macros=int(summary["macros"]),
+        nets=nets,
+        unrouted=unrouted,
+        drc=drc,
+        wns=summary["setup_WC"],
+        whs=summary["hold_BC"],
+        minutes=seconds / 60,
+        memory_gb=peak_kb / 1e6,
+    )
+    checks = [unrouted == 0, drc == 0] + [summary[key] >= 0 for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")]
+    row["pass"] = all(checks)
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", type=Path, required=True, help="folder holding <unit>_<build> run folders")
+    parser.add_argument("runs", nargs="+", help="unit@build, or unit@build@parent for a part of a larger unit")
+    args = parser.parse_args()
+
+    rows = [evaluate(args.work, run) for run in args.runs]
+    header = ("unit", "build", "size", "cells", "routed/unrouted", "DRC", "WNS WC (ps)", "WHS BC (ps)",
+              "time (min)", "memory (GB)", "result")
+    lines = [header]
+    for row in rows:
+        if "error" in row:
+            lines.append((row["unit"], row["build"], row["size"], "-", "-", "-", "-", "-", "-", "-",
+                          "FAIL: " + row["error"]))
+            continue
+        cells = f"{row['cells']}" + (f" + {row['macros']} macros" if row["macros"] else "")
+        lines.append((row["unit"], row["build"], row["size"], cells, f"{row['nets']}/{row['unrouted']}",
+                      str(row["drc"]), f"{row['wns']:+.1f}", f"{row['whs']:+.1f}", f"{row['minutes']:.0f}",
+                      f"{row['memory_gb']:.1f}", "pass" if row["pass"] else "FAIL"))
+    widths = [max(len(line[column]) for line in lines) for column in range(len(header))]
+    for line in lines:
+        print("  ".join(text.ljust(width) for text, width in zip(line, widths)).rstrip())
+
+    failed = sum(1 for row in rows if not row.get("pass"))
+    print(f"pnr: {len(rows) - failed} of {len(rows)} runs pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,115 @@
+# LAYOUT
+# Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part of a unit that is laid out in
+# place of that unit. No unit has a parameter that reduces its size, so a unit past 40,000
+# cells is laid out by its largest parts (Implementation, Layout). Units whose RTL is stable
+# come first, so that a partial run covers the most units.
+PNR_RUNS ?= \
+  cit_dma@default \
+  cit_pquant@default \
+  cit_post@default \
+  cit_post@minimal \
+  cit_rfu@default \
+  cit_rfu@minimal \
+  cit_sas@default \
+  cit_cmd@default \
+  cit_cmd@minimal \
+  cit_stmu@default \
+  cit_stmu@minimal \
+  cit_kvq@default \
+  cit_gbuf@default
+
+PNR_TABLE   = $(PYTHON) $(SYN_DIR)/pnr_table.py --work $(abspath $(BUILD))/syn
+PNR_ONE     = $(filter command line,$(origin UNIT))
+PNR_RUN_ONE = $(or $(filter $(UNIT)@$(SYN_BUILD) $(UNIT)@$(SYN_BUILD)@%,$(PNR_RUNS)),$(UNIT)@$(SYN_BUILD))
+
+# A build option reaches a unit as its own HAS_* parameter, which the minimal build sets to 0.
+SYN_UNIT_OPTIONS = $(shell sed -n 's/^ *parameter bit \(HAS_[A-Z0-9]*\).*/\1/p' rtl/$(UNIT).sv)
+SYN_UNIT_PARAMS  = $(foreach option,$(SYN_UNIT_OPTIONS),$(option) $(if $(filter minimal,$(SYN_BUILD)),0,1))
+
+ifneq ($(UNIT),cit_top)
+pnr-unit gate-netlist: SYN_PARAMS = $(SYN_UNIT_PARAMS)
+endif
+
+.PHONY: pnr pnr-unit pnr-all pnr-table
+
+ifneq ($(PNR_ONE),)
+pnr: pnr-unit
+	$(PNR_TABLE) $(PNR_RUN_ONE)
+else
+pnr: pnr-all
+endif
+
+# Every run is attempted, and the table then fails on any run that did not pass.
+pnr-all:
+	-@for run in $(PNR_RUNS); do \
+	  unit=$${run%%@*}; rest=$${run#*@}; build=$${rest%%@*}; \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit SYN_BUILD=$$build || echo "$$run: layout stopped"; \
+	done
+	$(PNR_TABLE) $(PNR_RUNS)
+
+pnr-table:
+	$(PNR_TABLE) $(if $(PNR_ONE),$(PNR_RUN_ONE),$(PNR_RUNS))
+
+pnr-unit:
+	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) finish
+	$(call SYN_REPORT,final) > $(SYN_WORK)/pnr_timing.log 2>&1
+	@grep '^SUMMARY' $(SYN_WORK)/pnr_timing.log | sed 's/^SUMMARY /$(UNIT) pnr: /' | tee $(SYN_WORK)/pnr_summary.txt
+
+# GATE LEVEL
+# cit_top is simulated with one unit replaced by its synthesized netlist and the rest as RTL.
+# The whole block does not synthesize on the machines we have (Implementation, Whole block).
+GATE_UNITS   ?= cit_dma cit_pquant cit_post cit_rfu cit_sas cit_cmd cit_stmu cit_kvq cit_gbuf
+GATE_TEST    ?= smoke
+GATE_WORK     = $(abspath $(BUILD))/gate/$(UNIT)_$(SYN_BUILD)
+GATE_SYNTH    = $(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
+GATE_NETLIST  = $(GATE_WORK)/$(UNIT)_gate.v
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(SYN_DIR)/fakeram_models.v
+GATE_DEFINES_default = -DCIT_HAS_STA=1 -DCIT_HAS_SKIP=1 -DCIT_HAS_INT8OUT=1
+GATE_DEFINES_minimal = -DCIT_HAS_STA=0 -DCIT_HAS_SKIP=0 -DCIT_HAS_INT8OUT=0
+GATE_RTL      = $(filter-out %/$(UNIT).sv,$(abspath $(filter %.sv,$(shell cat $(SYN_FLIST)))))
+GATE_CHECKERS = $(filter-out $(abspath $(shell grep -l '^bind $(UNIT) ' rtl/checkers/*.sv)),\
+                  $(abspath $(shell cat $(CHECKERS))))
+GATE_TOP_PARAMS = $(filter -G%,$(shell cat $(SYN_FLIST)))
+GATE_PARAM_TEXT = $(foreach option,$(SYN_UNIT_OPTIONS),  parameter $(option) = $(if $(filter minimal,$(SYN_BUILD)),0,1);)
+GATE_PARAM_EXPR = -e '/^module $(UNIT)(/,/);$$/{/);$$/a\$(GATE_PARAM_TEXT)' -e '}'
+GATE_PARAM_SED  = $(if $(GATE_PARAM_TEXT),$(GATE_PARAM_EXPR),-e '')
+
+.PHONY: gate gate-netlist gate-test gate-reset
+
+ifneq ($(PNR_ONE),)
+gate: gate-test gate-reset
+else
+gate:
+	@status=0; for unit in $(GATE_UNITS); do \
+	  $(MAKE) --no-print-directory gate UNIT=$$unit SYN_BUILD=$(SYN_BUILD) || status=1; \
+	done; exit $$status
+endif
+
+# The netlist has no parameters, but the RTL around it still sets the unit's build options,
+# so each is declared with the value the netlist was synthesized with.
+gate-netlist:
+	@mkdir -p $(SYN_WORK) $(GATE_WORK)
+	test -f $(GATE_SYNTH) || ($(SYN_FLOW) synth)
+	sed $(GATE_PARAM_SED) $(GATE_SYNTH) > $(GATE_NETLIST)
+	@echo "$(UNIT): $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) cells in $(GATE_NETLIST)"
+
+# Top-level test through the C++ harness. The cell models carry a timescale and the RTL none.
+gate-test: gate-netlist
+	$(call top_verilate,$(GATE_WORK)/obj,$(GATE_TOP_PARAMS) $(GATE_RTL) $(GATE_CHECKERS) $(TOP_MONITOR),\
+	  $(GATE_DEFINES_$(SYN_BUILD)),--timescale 1ns/1ps -Wno-SPECIFYIGN $(GATE_NETLIST) $(GATE_CELLS))
+	$(call top_run,$(GATE_WORK)/obj/Vcit_top,$(GATE_TEST),$(GATE_WORK)/logs)
+
+# Reset from an all-X start in Icarus. Icarus does not read the RTL, so Yosys writes the rest
+# of cit_top as plain Verilog with the unit left as a black box. Yosys lists every local
+# parameter on a black box instance, and the netlist has none, so they are removed.
+gate-reset: gate-netlist
+	$(YOSYS) -q -l $(GATE_WORK)/rtl.log -p 'read_slang --top cit_top -f $(SYN_FLIST) --blackboxed-module $(UNIT); \
+	  hierarchy -top cit_top; proc; opt_clean; bwmuxmap; write_verilog -noattr $(GATE_WORK)/cit_top_rtl.v'
+	sed -i '/^  $(UNIT) #($$/,/^  ) /{/^  ) /!d;s/^  ) /  $(UNIT) /}' $(GATE_WORK)/cit_top_rtl.v
+	$(IVERILOG) -g2012 -o $(GATE_WORK)/reset.vvp -s cit_gate_reset_tb dv/gate/cit_gate_reset_tb.sv \
+	  $(GATE_WORK)/cit_top_rtl.v $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_WORK)/reset_build.log 2>&1 \
+	  || (tail -20 $(GATE_WORK)/reset_build.log; exit 1)
+	$(VVP) -n $(GATE_WORK)/reset.vvp | tee $(GATE_WORK)/reset.log | grep -E '^(PASS|FAIL|X )'
+	@grep -q '^PASS' $(GATE_WORK)/reset.log
