@@ -70,6 +70,17 @@ def read_cost(logs):
     return seconds, peak_kb
 
 
+def stopped_at(logs):
+    # A run without its final report names the last step that wrote a log, and its first error.
+    steps = sorted(logs.glob("*.log")) if logs.is_dir() else []
+    if not steps:
+        return "not run"
+    last = steps[-1]
+    errors = [line.strip() for line in last.read_text(errors="replace").splitlines() if line.startswith("[ERROR")]
+    step = last.name.replace(".tmp", "").removesuffix(".log")
+    return f"no final report, stopped in {step}" + (f": {errors[0]}" if errors else "")
+
+
 def evaluate(work, run):
     unit, build, parent = (run.split("@") + [""])[:3]
     size = f"part of {parent}" if parent else "full"
@@ -78,6 +89,19 @@ def evaluate(work, run):
     results = folder / "results" / "asap7" / unit / "base"
     reports = folder / "reports" / "asap7" / unit / "base"
     row = {"unit": unit, "build": build, "size": size}
+    if not (folder / "pnr_timing.log").is_file():
+        row["error"] = stopped_at(logs)
+        try:
+            seconds, peak_kb = read_cost(logs)
+            row.update(minutes=seconds / 60, memory_gb=peak_kb / 1e6)
+        except (ReportError, OSError):
+            pass
+        stat = reports / "synth_stat.txt"
+        if stat.is_file():
+            counts = re.findall(r"^\s+([0-9]+)\s+\S+\s+cells$", stat.read_text(), re.M)
+            if counts:
+                row["synth_cells"] = int(counts[-1])
+        return row
     try:
         summary = read_summary(folder / "pnr_timing.log")
         nets, unrouted = read_route(logs, results)
@@ -114,7 +138,9 @@ def main():
     lines = [header]
     for row in rows:
         if "error" in row:
-            lines.append((row["unit"], row["build"], row["size"], "-", "-", "-", "-", "-", "-", "-",
+            cost = [f"{row['minutes']:.0f}", f"{row['memory_gb']:.1f}"] if "minutes" in row else ["-", "-"]
+            cells = f"{row['synth_cells']} (synthesis)" if "synth_cells" in row else "-"
+            lines.append((row["unit"], row["build"], row["size"], cells, "-", "-", "-", "-", *cost,
                           "FAIL: " + row["error"]))
             continue
         cells = f"{row['cells']}" + (f" + {row['macros']} macros" if row["macros"] else "")

@@ -1,22 +1,26 @@
 # LAYOUT
-# Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part of a unit that is laid out in
-# place of that unit. No unit has a parameter that reduces its size, so a unit past 40,000
-# cells is laid out by its largest parts (Implementation, Layout). Units whose RTL is stable
-# come first, so that a partial run covers the most units.
+# Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part that is laid out in place of a
+# unit past 40,000 cells. The sizes of the units are fixed by cit_pkg, and no unit has a
+# parameter that reduces them (Implementation, Layout). Units whose RTL is stable come first,
+# so that a partial run covers the most units.
 PNR_RUNS ?= \
   cit_dma@default \
-  cit_pquant@default \
-  cit_post@default \
-  cit_post@minimal \
-  cit_rfu@default \
-  cit_rfu@minimal \
+  cit_rfu_rfe@default@cit_rfu \
+  cit_recip@default@cit_pquant \
+  cit_rfu_rfe@minimal@cit_rfu \
+  cit_fp32_add@default@cit_fmcu_dpu \
+  cit_fp32_mul@default@cit_pquant \
+  cit_rfu_rowsum@default@cit_rfu \
+  cit_post_scale@default@cit_post \
+  cit_post_recip@default@cit_post \
   cit_sas@default \
   cit_cmd@default \
   cit_cmd@minimal \
   cit_stmu@default \
   cit_stmu@minimal \
   cit_kvq@default \
-  cit_gbuf@default
+  cit_gbuf_bank@default@cit_gbuf \
+  cit_gbuf_slots@default@cit_gbuf
 
 PNR_TABLE   = $(PYTHON) $(SYN_DIR)/pnr_table.py --work $(abspath $(BUILD))/syn
 PNR_ONE     = $(filter command line,$(origin UNIT))
