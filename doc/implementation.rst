@@ -564,29 +564,202 @@ paths are not yet timed and stay open:
 Layout
 ------
 
-``make pnr UNIT=cit_fp32_add`` takes the adder from synthesis to the final
-report in about nine minutes on two cores. The core is 730 um\ :sup:`2` at
-40% utilization. The router finishes with every net routed, no DRC violation
-and no antenna violation. Timing is read from the extracted parasitics with
-propagated clocks.
+``make pnr`` takes the units of ``cit_top`` one at a time through the flow to
+the final report, from the same ``syn/config.mk`` and ``syn/constraints.sdc``
+as every other run, and then prints one table of all of them. The list of runs
+is ``PNR_RUNS`` in ``syn/signoff.mk``. ``UNIT=`` (and ``SYN_BUILD=minimal``)
+runs one entry, and ``make pnr-table`` prints the table again without running
+the flow.
+
+.. code-block:: text
+
+   make pnr                                       # every run of PNR_RUNS, then the table
+   make pnr UNIT=cit_rfu_rfe SYN_BUILD=minimal    # one run and its row
+   make pnr-table                                 # table of the runs already made
+
+A run passes when every net is routed, the router reports no DRC violation,
+and neither setup nor hold slack is negative at WC or at BC, at 2,500 ps with
+the port delays of Constraints. ``syn/pnr_table.py`` reads each run folder:
+the ``SUMMARY`` lines of ``pnr_timing.log`` (the report of the final stage with
+extracted parasitics and propagated clocks), ``5_route_drc.rpt``, the net
+count and the unrouted nets of the detailed route, and the elapsed time and
+peak memory of every step log. A missing report or a ``SUMMARY`` line it cannot
+read fails the row. A run without a final report is listed with the step where
+it stopped and that step's first error.
+
+Sizes
+~~~~~
+
+The sizes of the units are local parameters of ``cit_pkg`` (lanes, DPUs,
+banks, trackers and buffer depths), shared by every unit. No unit has a
+parameter that reduces it. Their only parameters are the build options
+(``HAS_STA``, ``HAS_SKIP``, ``HAS_INT8OUT``) and the dispatch order of
+``cit_sas``. A unit past 40,000 cells is therefore laid out by its largest
+parts. A unit whose build option changes its logic is laid out in both builds,
+with the option set to 0 for the minimal build.
 
 .. list-table::
    :header-rows: 1
 
-   * - Check
-     - WC
-     - BC
-   * - Worst setup slack (ps)
-     - +488.5
-     - +1,318.9
-   * - Worst hold slack (ps)
-     - +39.8
-     - +40.9
+   * - Unit
+     - Cells at synthesis
+     - Laid out as
+   * - ``cit_dma``
+     - 31,051
+     - whole
+   * - ``cit_rfu``
+     - more than 249,000 (17 ``cit_rfu_rfe`` of 14,662, one of them in the
+       rescale path)
+     - ``cit_rfu_rfe`` in both builds, ``cit_rfu_rowsum``
+   * - ``cit_pquant``
+     - not measured, holds ``cit_recip`` (23,960) and two ``cit_fp32_mul``
+       (4,845 each)
+     - ``cit_recip``, ``cit_fp32_mul``
+   * - ``cit_post``
+     - not measured, holds two ``cit_recip``
+     - ``cit_post_recip``, ``cit_post_scale`` (default build only, because
+       the minimal build removes it)
+   * - ``cit_fmcu_dpu``
+     - 69,682
+     - ``cit_fp32_add``. The 128 lane multipliers and the sum tree are written
+       in the unit itself, so it has no other part.
+   * - ``cit_sas``
+     - not measured
+     - whole
+   * - ``cit_cmd``
+     - 16,804
+     - whole, both builds
+   * - ``cit_stmu``
+     - not measured
+     - whole, both builds
+   * - ``cit_kvq``
+     - not measured, ``cit_kvq_lane`` alone is 48,829
+     - whole (to be split)
+   * - ``cit_gbuf``
+     - 103,742 and 64 macros
+     - ``cit_gbuf_bank``, ``cit_gbuf_slots``. The crossbar cannot be placed
+       alone (Global buffer).
 
-The worst setup path is the same as after synthesis (``b`` to
-``magnitude_s1``). Its logic grows from 1,140 ps to about 1,560 ps with wires
-and buffering, so a unit that keeps a third of the period at synthesis is
-safe, and one with less must be checked after placement.
+Results
+~~~~~~~
+
+The table is the output of ``make pnr-table``. Runs of ``PNR_RUNS`` that are
+not listed were not started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Size
+     - Cells
+     - Nets routed, unrouted
+     - DRC
+     - WNS WC (ps)
+     - WHS BC (ps)
+     - Time (min)
+     - Memory (GB)
+     - Result
+   * - ``cit_dma``
+     - default
+     - whole
+     - 31,051 at synthesis
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 15
+     - 0.9
+     - fail, stopped in the clock tree step (``RSZ-0060``, see below)
+
+Hold at the clock tree
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cit_dma`` stopped in the clock tree step. After the tree was built,
+``repair_timing`` found 1,928 endpoints with hold violations, the worst
+-228.7 ps at the reset pin of ``u_wr.u_id_pool``, the others at the data
+inputs of the flops that register the unit's requests and queue entries
+(``u_agen.request_q``, ``u_wr.u_w_queue``, ``u_rd.u_r_queue``). It inserted
+6,831 hold buffers, reached the resizer's limit on inserted buffers and
+stopped with ``RSZ-0060`` at -128.6 ps. No setup violation
+was found.
+
+Every one of these paths starts at an input port. The constraints launch an
+input at the ideal clock edge plus its minimum delay of 50 ps, while the
+capturing flop sees the clock through the propagated tree of five buffer
+levels. Inside ``cit_top`` the launching flop of the neighbouring unit sits
+behind the same tree, so the violation is an artefact of timing the unit
+alone. It is fixed in the constraints, not in the flow, for example by
+referring the port delays to a virtual clock whose source latency equals the
+insertion delay (a latency without ``-source`` is dropped after the clock
+tree). The constraints are shared by every run and were not changed here, so
+every unit with wide registered inputs will stop in the same way until then.
+
+Earlier result
+~~~~~~~~~~~~~~
+
+``make pnr UNIT=cit_fp32_add`` took the adder from synthesis to the final
+report in about nine minutes on two cores, in a core of 730 um\ :sup:`2` at
+40% utilization, with every net routed, no DRC violation and no antenna
+violation. Its worst setup slack was +488.5 ps at WC and +1,318.9 ps at BC,
+and its worst hold slack +39.8 ps at WC and +40.9 ps at BC. The worst setup
+path is the same as after synthesis (``b`` to ``magnitude_s1``). Its logic
+grows from 1,140 ps to about 1,560 ps with wires and buffering, so a unit
+that keeps a third of the period at synthesis is safe, and one with less must
+be checked after placement.
+
+Gate level
+----------
+
+The whole block cannot be synthesized here (Whole block), so the gate-level
+checks run on ``cit_top`` with one unit replaced by its synthesized netlist
+and every other unit as RTL. The netlist is the flat ``1_2_yosys.v`` of the
+flow run in ``$(BUILD)/syn/<unit>_<build>/``, and ``make gate`` synthesizes
+the unit first if it is missing. The cells are simulated with the ASAP7
+models (``*RVT*.v`` and ``empty.v`` of the platform's ``verilog/stdcell``) and
+the macros with ``syn/fakeram_models.v``. The bound checker of the unit is
+left out, because it refers to RTL names that the netlist no longer has.
+Every instance of the unit uses the netlist, four of them for a core unit.
+
+The netlist has no parameters, but the RTL around it still sets the unit's
+build options, so a copy of it declares each option with the value it was
+synthesized with.
+
+.. code-block:: text
+
+   make gate UNIT=cit_dma          # both checks below
+   make gate-test UNIT=cit_dma     # top-level test smoke through the C++ harness
+   make gate-reset UNIT=cit_dma    # reset from an all-X start in Icarus
+   make gate                       # both checks for every unit of GATE_UNITS
+
+``gate-test`` builds the harness with Verilator as ``make test-top`` does,
+with random initial values, and runs test smoke (``GATE_TEST``), the smallest
+dense job, bit-exact against the model.
+
+``gate-reset`` needs Icarus, which does not read the RTL. Yosys writes the
+rest of ``cit_top`` as plain Verilog with the unit as a black box, and
+Icarus simulates it with ``dv/gate/cit_gate_reset_tb.sv``. Every flop, RAM
+word and input starts at X. The testbench drives ``rst_n`` low and every
+input to idle, holds reset for 16 cycles, releases it and runs 64 more
+cycles. From the fifth cycle of reset onwards it checks that the AXI4-Lite
+ready and valid outputs, the AXI4 valid, ready and ``m_axi_wlast`` outputs
+and ``irq`` are 0 or 1 at every cycle. Address, ID, length and response
+fields are checked only while their valid is high.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit at gate level
+     - Cells
+     - ``make gate-test`` (smoke)
+     - ``make gate-reset``
+   * - ``cit_dma``
+     - 31,051
+     - not finished, the Verilator build was still compiling
+     - not run
 
 Not run
 -------
