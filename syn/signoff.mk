@@ -83,7 +83,11 @@ GATE_PARAM_SED  = $(if $(GATE_PARAM_TEXT),$(GATE_PARAM_EXPR),-e '')
 .PHONY: gate gate-netlist gate-test gate-reset
 
 ifneq ($(PNR_ONE),)
-gate: gate-test gate-reset
+gate:
+	@status=0; \
+	$(MAKE) --no-print-directory gate-test UNIT=$(UNIT) SYN_BUILD=$(SYN_BUILD) || status=1; \
+	$(MAKE) --no-print-directory gate-reset UNIT=$(UNIT) SYN_BUILD=$(SYN_BUILD) || status=1; \
+	exit $$status
 else
 gate:
 	@status=0; for unit in $(GATE_UNITS); do \
