@@ -110,8 +110,10 @@ gate-test: gate-netlist
 	$(call top_run,$(GATE_WORK)/obj/Vcit_top,$(GATE_TEST),$(GATE_WORK)/logs)
 
 # Reset from an all-X start in Icarus. Icarus does not read the RTL, so Yosys writes the rest
-# of cit_top as plain Verilog with the unit left as a black box. Yosys lists every local
-# parameter on a black box instance, and the netlist has none, so they are removed.
+# of cit_top as plain Verilog with the unit left as a black box. write_verilog keeps bit-wise
+# muxes as cell instances that Icarus does not know, so bwmuxmap turns them into gates first.
+# Yosys lists every local parameter on a black box instance, and the netlist has none, so
+# they are removed.
 gate-reset: gate-netlist
 	$(YOSYS) -q -l $(GATE_WORK)/rtl.log -p 'read_slang --top cit_top -f $(SYN_FLIST) --blackboxed-module $(UNIT); \
 	  hierarchy -top cit_top; proc; opt_clean; bwmuxmap; write_verilog -noattr $(GATE_WORK)/cit_top_rtl.v'
