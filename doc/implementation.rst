@@ -643,8 +643,9 @@ with the option set to 0 for the minimal build.
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-table``. Runs of ``PNR_RUNS`` that are
-not listed were not started.
+The table is the output of ``make pnr-table`` when the runs were stopped,
+on 8 cores shared with seven other builds at a load average between 20 and
+47. Each layout ran with ``SYN_CORES=4``.
 
 .. list-table::
    :header-rows: 1
@@ -652,7 +653,7 @@ not listed were not started.
    * - Unit
      - Build
      - Size
-     - Cells
+     - Cells at synthesis
      - Nets routed, unrouted
      - DRC
      - WNS WC (ps)
@@ -663,7 +664,7 @@ not listed were not started.
    * - ``cit_dma``
      - default
      - whole
-     - 31,051 at synthesis
+     - 31,051
      - not reached
      - not reached
      - not reached
@@ -671,6 +672,39 @@ not listed were not started.
      - 15
      - 0.9
      - fail, stopped in the clock tree step (``RSZ-0060``, see below)
+   * - ``cit_rfu_rfe``
+     - default
+     - part of ``cit_rfu``
+     - 14,662
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 74
+     - 0.6
+     - fail, no final report, still in global route when the runs were stopped
+   * - ``cit_rfu_rfe``
+     - minimal
+     - part of ``cit_rfu``
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 0
+     - 0.1
+     - fail, no final report, still in synthesis when the runs were stopped
+
+The clock tree step of ``cit_rfu_rfe`` (default build) found 145 endpoints
+with hold violations and repaired them with 592 buffers, so that unit is not
+held up by the problem described below.
+
+``cit_recip`` was started and stopped in synthesis to free memory for the
+gate-level build. The other runs of ``PNR_RUNS`` (``cit_fp32_add``,
+``cit_fp32_mul``, ``cit_rfu_rowsum``, ``cit_post_scale``, ``cit_post_recip``,
+``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq``, ``cit_gbuf_bank`` and
+``cit_gbuf_slots``) were not started, and ``make pnr`` fails on each of them
+with "not run". No unit has passed ``make pnr`` yet.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -754,12 +788,28 @@ Results
 
    * - Unit at gate level
      - Cells
-     - ``make gate-test`` (smoke)
-     - ``make gate-reset``
+     - ``make gate-test UNIT=...`` (smoke)
+     - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,051
-     - not finished, the Verilator build was still compiling
+     - not finished, the Verilator build was still compiling when the runs were stopped
      - not run
+
+No unit has passed either gate-level check yet. The other units were not
+run because their netlists were not ready: ``cit_pquant`` and ``cit_post``
+were still in technology mapping after 45 minutes and were stopped when the
+free memory of the machine fell under 1 GB, and ``cit_rfu``, ``cit_sas``,
+``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and ``cit_gbuf`` were not synthesized
+for it.
+
+``make gate-reset`` was not run on any unit because of its memory. The Yosys
+step for the rest of ``cit_top`` takes 3 minutes 40 seconds and 2.4 GB and
+writes 155 MB of flat Verilog. Icarus, given that file with a port-only
+stand-in for ``cit_pquant``, held 3.6 GB and had not finished elaborating
+after 10 minutes, and it was stopped because the machine had less than 1 GB
+free. Keeping the unit hierarchy in the Yosys step (``--keep-hierarchy``)
+would shrink the file, since the four cores and their repeated units would
+be written once, but it was not tried.
 
 Not run
 -------
