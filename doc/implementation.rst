@@ -634,7 +634,9 @@ with the option set to 0 for the minimal build.
      - whole, both builds
    * - ``cit_kvq``
      - not measured, ``cit_kvq_lane`` alone is 48,829
-     - whole (to be split)
+     - whole. It is past 40,000 cells, and ``cit_kvq_lane`` can be laid out
+       with fewer lanes through its ``LANE_COUNT`` parameter once the unit's
+       RTL is settled.
    * - ``cit_gbuf``
      - 103,742 and 64 macros
      - ``cit_gbuf_bank``, ``cit_gbuf_slots``. The crossbar cannot be placed
@@ -644,7 +646,7 @@ Results
 ~~~~~~~
 
 The table is the output of ``make pnr-table`` when the runs were stopped,
-on 8 cores shared with seven other builds at a load average between 20 and
+on 8 cores shared with seven other builds at a load average between 18 and
 47. Each layout ran with ``SYN_CORES=4``.
 
 .. list-table::
@@ -797,8 +799,8 @@ Results
 
 No unit has passed either gate-level check yet. The other units were not
 run because their netlists were not ready: ``cit_pquant`` and ``cit_post``
-were still in technology mapping after 45 minutes and were stopped when the
-free memory of the machine fell under 1 GB, and ``cit_rfu``, ``cit_sas``,
+were still in technology mapping after about 40 minutes and were stopped
+when the free memory of the machine fell under 1 GB, and ``cit_rfu``, ``cit_sas``,
 ``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and ``cit_gbuf`` were not synthesized
 for it.
 
@@ -806,7 +808,7 @@ for it.
 step for the rest of ``cit_top`` takes 3 minutes 40 seconds and 2.4 GB and
 writes 155 MB of flat Verilog. Icarus, given that file with a port-only
 stand-in for ``cit_pquant``, held 3.6 GB and had not finished elaborating
-after 10 minutes, and it was stopped because the machine had less than 1 GB
+after 19 minutes, and it was stopped because the machine had less than 1 GB
 free. Keeping the unit hierarchy in the Yosys step (``--keep-hierarchy``)
 would shrink the file, since the four cores and their repeated units would
 be written once, but it was not tried.
