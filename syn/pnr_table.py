@@ -34,7 +34,7 @@ def read_summary(path):
 def count_drc(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+    return sum(1 for line in path.read_text().splitlines() if "violation type" in line)
 
 
 def read_route(logs, results):
@@ -89,6 +89,11 @@ def evaluate(work, run):
     results = folder / "results" / "asap7" / unit / "base"
     reports = folder / "reports" / "asap7" / unit / "base"
     row = {"unit": unit, "build": build, "size": size}
+    stat = reports / "synth_stat.txt"
+    if stat.is_file():
+        counts = re.findall(r"^\s+([0-9]+)\s+\S+\s+cells$", stat.read_text(), re.M)
+        if counts:
+            row["synth_cells"] = int(counts[-1])
     if not (folder / "pnr_timing.log").is_file():
         row["error"] = stopped_at(logs)
         try:
@@ -96,13 +101,10 @@ def evaluate(work, run):
             row.update(minutes=seconds / 60, memory_gb=peak_kb / 1e6)
         except (ReportError, OSError):
             pass
-        stat = reports / "synth_stat.txt"
-        if stat.is_file():
-            counts = re.findall(r"^\s+([0-9]+)\s+\S+\s+cells$", stat.read_text(), re.M)
-            if counts:
-                row["synth_cells"] = int(counts[-1])
         return row
     try:
+        if "synth_cells" not in row:
+            raise ReportError(f"no cell count in {stat}")
         summary = read_summary(folder / "pnr_timing.log")
         nets, unrouted = read_route(logs, results)
         drc = count_drc(reports / "5_route_drc.rpt")
@@ -111,7 +113,6 @@ def evaluate(work, run):
         row["error"] = str(error)
         return row
     row.update(
-        cells=int(summary["cells"]),
         macros=int(summary["macros"]),
         nets=nets,
         unrouted=unrouted,
@@ -133,17 +134,17 @@ def main():
     args = parser.parse_args()
 
     rows = [evaluate(args.work, run) for run in args.runs]
-    header = ("unit", "build", "size", "cells", "routed/unrouted", "DRC", "WNS WC (ps)", "WHS BC (ps)",
+    header = ("unit", "build", "size", "cells at synthesis", "routed/unrouted", "DRC", "WNS WC (ps)", "WHS BC (ps)",
               "time (min)", "memory (GB)", "result")
     lines = [header]
     for row in rows:
         if "error" in row:
             cost = [f"{row['minutes']:.0f}", f"{row['memory_gb']:.1f}"] if "minutes" in row else ["-", "-"]
-            cells = f"{row['synth_cells']} (synthesis)" if "synth_cells" in row else "-"
+            cells = str(row.get("synth_cells", "-"))
             lines.append((row["unit"], row["build"], row["size"], cells, "-", "-", "-", "-", *cost,
                           "FAIL: " + row["error"]))
             continue
-        cells = f"{row['cells']}" + (f" + {row['macros']} macros" if row["macros"] else "")
+        cells = f"{row['synth_cells']}" + (f" + {row['macros']} macros" if row["macros"] else "")
         lines.append((row["unit"], row["build"], row["size"], cells, f"{row['nets']}/{row['unrouted']}",
                       str(row["drc"]), f"{row['wns']:+.1f}", f"{row['whs']:+.1f}", f"{row['minutes']:.0f}",
                       f"{row['memory_gb']:.1f}", "pass" if row["pass"] else "FAIL"))
