@@ -79,6 +79,8 @@ GATE_TOP_PARAMS = $(filter -G%,$(shell cat $(SYN_FLIST)))
 GATE_PARAM_TEXT = $(foreach option,$(SYN_UNIT_OPTIONS),  parameter $(option) = $(if $(filter minimal,$(SYN_BUILD)),0,1);)
 GATE_PARAM_EXPR = -e '/^module $(UNIT)(/,/);$$/{/);$$/a\$(GATE_PARAM_TEXT)' -e '}'
 GATE_PARAM_SED  = $(if $(GATE_PARAM_TEXT),$(GATE_PARAM_EXPR),-e '')
+GATE_RTL_SCRIPT = read_slang --top cit_top -f $(SYN_FLIST) --blackboxed-module $(UNIT) --keep-hierarchy; \
+                  hierarchy -top cit_top; proc; opt_clean; bwmuxmap; write_verilog -noattr $(GATE_WORK)/cit_top_rtl.v
 
 .PHONY: gate gate-netlist gate-test gate-reset
 
@@ -115,8 +117,7 @@ gate-test: gate-netlist
 # Yosys lists every local parameter on a black box instance, and the netlist has none, so
 # they are removed.
 gate-reset: gate-netlist
-	$(YOSYS) -q -l $(GATE_WORK)/rtl.log -p 'read_slang --top cit_top -f $(SYN_FLIST) --blackboxed-module $(UNIT); \
-	  hierarchy -top cit_top; proc; opt_clean; bwmuxmap; write_verilog -noattr $(GATE_WORK)/cit_top_rtl.v'
+	$(YOSYS) -q -l $(GATE_WORK)/rtl.log -p '$(GATE_RTL_SCRIPT)'
 	sed -i '/^  $(UNIT) #($$/,/^  ) /{/^  ) /!d;s/^  ) /  $(UNIT) /}' $(GATE_WORK)/cit_top_rtl.v
 	$(IVERILOG) -g2012 -o $(GATE_WORK)/reset.vvp -s cit_gate_reset_tb dv/gate/cit_gate_reset_tb.sv \
 	  $(GATE_WORK)/cit_top_rtl.v $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_WORK)/reset_build.log 2>&1 \
