@@ -794,15 +794,18 @@ Results
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,051
-     - not finished, the Verilator build was still compiling when the runs were stopped
-     - not run
+     - pass, bit-exact, 12,224 cycles in 101.8 s
+     - not finished when the runs were stopped
 
-No unit has passed either gate-level check yet. The other units were not
-run because their netlists were not ready: ``cit_pquant`` and ``cit_post``
-were still in technology mapping after about 40 minutes and were stopped
-when the free memory of the machine fell under 1 GB, and ``cit_rfu``, ``cit_sas``,
-``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and ``cit_gbuf`` were not synthesized
-for it.
+The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took about
+90 minutes at a load average above 40 (``TOP_BUILD_JOBS=2``), and the
+harness ran at 120 cycles per second.
+
+No other unit was run at gate level, because their netlists were not ready.
+``cit_pquant`` and ``cit_post`` were still in technology mapping after about
+40 minutes and were stopped when the free memory of the machine fell under
+1 GB, and ``cit_rfu``, ``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and
+``cit_gbuf`` were not synthesized for it.
 
 ``make gate-reset`` was not run on any unit because of its memory. The Yosys
 step for the rest of ``cit_top`` takes 3 minutes 40 seconds and 2.4 GB and
