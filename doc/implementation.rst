@@ -795,7 +795,7 @@ Results
    * - ``cit_dma``
      - 31,051
      - pass, bit-exact, 12,224 cycles in 101.8 s
-     - not finished when the runs were stopped
+     - not finished
 
 The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took about
 90 minutes at a load average above 40 (``TOP_BUILD_JOBS=2``), and the
@@ -807,14 +807,16 @@ No other unit was run at gate level, because their netlists were not ready.
 1 GB, and ``cit_rfu``, ``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and
 ``cit_gbuf`` were not synthesized for it.
 
-``make gate-reset`` was not run on any unit because of its memory. The Yosys
-step for the rest of ``cit_top`` takes 3 minutes 40 seconds and 2.4 GB and
-writes 155 MB of flat Verilog. Icarus, given that file with a port-only
-stand-in for ``cit_pquant``, held 3.6 GB and had not finished elaborating
-after 19 minutes, and it was stopped because the machine had less than 1 GB
-free. Keeping the unit hierarchy in the Yosys step (``--keep-hierarchy``)
-would shrink the file, since the four cores and their repeated units would
-be written once, but it was not tried.
+``make gate-reset UNIT=cit_dma`` was started but had not finished when the
+runs were stopped, so no unit has been through the reset check. Its Yosys
+step is the slow part. Written flat, the rest of ``cit_top`` is 155 MB of
+Verilog, which took Yosys 3 minutes 40 seconds and 2.4 GB. In a first trial
+Icarus, given that file with a port-only stand-in for ``cit_pquant``, held
+3.6 GB and had not finished elaborating after 19 minutes, and it was stopped
+because the machine had less than 1 GB free. The target now keeps the
+hierarchy (``--keep-hierarchy``), but slang names every instance after its
+path, so each core and each repeated unit is still written out once per
+instance.
 
 Not run
 -------
