@@ -682,24 +682,27 @@ on 8 cores shared with seven other builds at a load average between 18 and
      - not reached
      - not reached
      - not reached
-     - 74
-     - 0.6
-     - fail, no final report, still in global route when the runs were stopped
+     - 105
+     - 0.7
+     - fail, no final report, still in detailed route when the runs were
+       stopped
    * - ``cit_rfu_rfe``
      - minimal
      - part of ``cit_rfu``
+     - 14,455
      - not reached
      - not reached
      - not reached
      - not reached
-     - not reached
-     - 0
-     - 0.1
-     - fail, no final report, still in synthesis when the runs were stopped
+     - 40
+     - 0.6
+     - fail, no final report, still in placement when the runs were stopped
 
 The clock tree step of ``cit_rfu_rfe`` (default build) found 145 endpoints
 with hold violations and repaired them with 592 buffers, so that unit is not
-held up by the problem described below.
+held up by the problem described below. After global route it had no setup
+or hold violation with estimated wires and no antenna violation. The time
+column counts the finished steps only.
 
 ``cit_recip`` was started and stopped in synthesis to free memory for the
 gate-level build. The other runs of ``PNR_RUNS`` (``cit_fp32_add``,
