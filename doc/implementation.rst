@@ -701,7 +701,7 @@ on 8 cores shared with seven other builds at a load average between 18 and
 The clock tree step of ``cit_rfu_rfe`` (default build) found 145 endpoints
 with hold violations and repaired them with 592 buffers, so that unit is not
 held up by the problem described below. After global route it had no setup
-or hold violation with estimated wires and no antenna violation. The time
+or hold violation on global-route parasitics and no antenna violation. The time
 column counts the finished steps only.
 
 ``cit_recip`` was started and stopped in synthesis to free memory for the
