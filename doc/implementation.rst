@@ -819,7 +819,8 @@ Icarus, given that file with a port-only stand-in for ``cit_pquant``, held
 because the machine had less than 1 GB free. The target now keeps the
 hierarchy (``--keep-hierarchy``), but slang names every instance after its
 path, so each core and each repeated unit is still written out once per
-instance.
+instance. The file is then 76 MB, and Icarus held 3.4 GB after 6 minutes of
+elaboration when the runs were stopped.
 
 Not run
 -------
