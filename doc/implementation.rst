@@ -696,13 +696,15 @@ on 8 cores shared with seven other builds at a load average between 18 and
      - not reached
      - 40
      - 0.6
-     - fail, no final report, still in placement when the runs were stopped
+     - fail, no final report, stopped before the clock tree step
 
 The clock tree step of ``cit_rfu_rfe`` (default build) found 145 endpoints
 with hold violations and repaired them with 592 buffers, so that unit is not
 held up by the problem described below. After global route it had no setup
-or hold violation on global-route parasitics and no antenna violation. The time
-column counts the finished steps only.
+or hold violation on global-route parasitics and no antenna violation. The time and
+memory columns count the finished steps only. The detailed route of the
+default build had reached 30% of its first iteration and 3.6 GB, and the
+minimal build had reached global route, when both runs were stopped.
 
 ``cit_recip`` was started and stopped in synthesis to free memory for the
 gate-level build. The other runs of ``PNR_RUNS`` (``cit_fp32_add``,
