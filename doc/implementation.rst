@@ -694,13 +694,14 @@ on 8 cores shared with seven other builds at a load average between 18 and
      - not reached
      - not reached
      - not reached
-     - 40
+     - 51
      - 0.6
-     - fail, no final report, stopped before the clock tree step
+     - fail, no final report, stopped in global route
 
-The clock tree step of ``cit_rfu_rfe`` (default build) found 145 endpoints
-with hold violations and repaired them with 592 buffers, so that unit is not
-held up by the problem described below. After global route it had no setup
+The clock tree step of ``cit_rfu_rfe`` found 145 endpoints with hold
+violations in each build and repaired them with 592 buffers (default) and
+642 buffers (minimal), so that unit is not held up by the problem described
+below. After global route the default build had no setup
 or hold violation on global-route parasitics and no antenna violation. The time and
 memory columns count the finished steps only. The detailed route of the
 default build had reached 30% of its first iteration and 3.6 GB, and the
