@@ -298,7 +298,7 @@ module cit_sas_flow
     // that serves only query half 1 starts at row group 8.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        flow_dispatch_p_row_groups[index] <= RG_COUNT_W'(dispatch_flow_p_claim_row_group);
+        flow_dispatch_p_row_groups[index] <= '0;
       end else if (dispatch_flow_p_claim_valid && (dispatch_flow_p_claim_tag[0] == 1'(index))) begin
         flow_dispatch_p_row_groups[index] <= RG_COUNT_W'(dispatch_flow_p_claim_row_group);
       end else if (pquant_sas_row_valid && pquant_sas_row.last &&
