@@ -410,8 +410,20 @@ module cit_cmd_regs
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] perf_step;
   logic [NUM_COUNTERS-1:0][         31:0] perf_hi_q;
 
+  logic [NUM_CORES-1:0] core_regs_mac_active_q;
+
+  // The MAC-active bits come straight from the cores, so they are registered before the count
+  // and its 64-bit add. PERF_MAC lags the cores by one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_regs_mac_active_q <= '0;
+    end else begin
+      core_regs_mac_active_q <= core_cmd_mac_active;
+    end
+  end
+
   assign perf_step[PERF_BUSY] = COUNTER_W'(cmd_busy);
-  assign perf_step[PERF_MAC]  = COUNTER_W'($countones(core_cmd_mac_active));
+  assign perf_step[PERF_MAC]  = COUNTER_W'($countones(core_regs_mac_active_q));
   assign perf_step[PERF_RD]   = COUNTER_W'(dma_cmd_rd_beat) << BEAT_SHIFT;
   assign perf_step[PERF_WR]   = COUNTER_W'(dma_cmd_wr_beat) << BEAT_SHIFT;
 
