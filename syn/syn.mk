@@ -68,7 +68,7 @@ syn_option    = $(or $(patsubst -GCIT_$(1)=%,%,$(filter -GCIT_$(1)=%,$(shell cat
 syn_params    = $(foreach option,$(SYN_OPTIONS_$(1)),$(option) $(call syn_option,$(option:CIT_%=%),$(2)))
 SYN_NETLISTS  = $(foreach part,$(call syn_tree,$(UNIT)),$(call syn_netlist,$(part)))
 
-.PHONY: synth synth-part place pnr
+.PHONY: synth synth-part place
 
 # One part alone, as make synth UNIT=cit_top runs it.
 synth-part: $(patsubst %/linked.v,%/timing.log,$(call syn_netlist,$(UNIT)))
