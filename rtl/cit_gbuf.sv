@@ -61,8 +61,8 @@ module cit_gbuf
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ACCEPT ENABLE
-  // Readies come from arbitration on the inputs, so they are gated by a flop
-  // that is low throughout reset rather than by rst_n itself.
+  // The slot allocator's readies come from logic on its inputs, so they are
+  // gated by a flop that is low throughout reset rather than by rst_n itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_enable <= 1'b0;
@@ -75,7 +75,6 @@ module cit_gbuf
   cit_gbuf_xbar u_xbar (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .accept_enable        (accept_enable),
       .dma_gbuf_wr_valid    (dma_gbuf_wr_valid),
       .dma_gbuf_wr_req      (dma_gbuf_wr_req),
       .gbuf_dma_wr_ready    (gbuf_dma_wr_ready),

@@ -338,7 +338,8 @@ package cit_pkg;
   localparam int unsigned FP_MUL_LATENCY = 2;
   localparam int unsigned FP_ADD_LATENCY = 2;
   localparam int unsigned RECIP_LATENCY = 13;  // seed and two Newton steps
-  localparam int unsigned GBUF_RD_LATENCY = 4;  // request handshake to read data
+  localparam int unsigned GBUF_RD_LATENCY = 5;  // request handshake to read data
+  localparam int unsigned GBUF_REQ_DEPTH = 2;  // request queue entries per crossbar client
   localparam int unsigned FMCU_LATENCY = 12;  // beat to result
   localparam int unsigned RFU_UPDATE_LATENCY = 12;  // PV result to updated O
   localparam int unsigned RFE_LATENCY = 11;  // Sub-Mul-Add element input to result

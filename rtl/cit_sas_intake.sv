@@ -54,10 +54,10 @@ module cit_sas_intake
     INTAKE_PUSH  = 3'd4
   } intake_state_e;
 
-  typedef struct packed {
-    logic       valid;
-    slot_word_t offset;
-  } return_stage_t;
+  // Reads in flight: the request queue, the read pipeline and one spare
+  localparam int unsigned RETURN_DEPTH = GBUF_REQ_DEPTH + GBUF_RD_LATENCY + 1;
+  localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH + 1);
+
 
   localparam slot_word_t Q_LAST_WORD = slot_word_t'(Q_SLOT_WORDS - 1);
   localparam slot_word_t KV_LAST_WORD = slot_word_t'(KV_SLOT_WORDS - 1);
@@ -83,7 +83,7 @@ module cit_sas_intake
   tile_tag_t tile_tag_q;
   tile_tag_t next_tile_tag_q;
   fp32_t exp_alpha_q;
-  return_stage_t [GBUF_RD_LATENCY-1:0] return_q;
+  logic return_room;  // a read may be issued without overrunning the return queue
   logic returns_pending;
   logic post_fire;
   logic post_drop;  // a post of a draining tag: decrement its slot and take it no further
@@ -173,7 +173,7 @@ module cit_sas_intake
   assign last_word_s0 = is_q_s0 ? (index_q == Q_LAST_WORD) : (index_q == KV_LAST_WORD);
   assign gate_s0 = is_q_s0 ? q_claimed_q : (k_phase_s0 ? k_claimed_q : v_claimed_q);
 
-  assign core_gbuf_rd_valid = (state_q == INTAKE_COPY) && gate_s0;
+  assign core_gbuf_rd_valid = (state_q == INTAKE_COPY) && gate_s0 && return_room;
   assign core_gbuf_rd_req.addr = base_q + gbuf_addr_t'(offset_s0);
   assign rd_fire_s0 = core_gbuf_rd_valid && gbuf_core_rd_ready;
   assign copy_done_s0 = rd_fire_s0 && last_word_s0;
@@ -215,33 +215,36 @@ module cit_sas_intake
   end
 
   // READ RETURNS
-  // Data comes back a fixed GBUF_RD_LATENCY after each request handshake.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_q <= '0;
-    end else begin
-      return_q <= {return_q[GBUF_RD_LATENCY-2:0], {rd_fire_s0, offset_s0}};
-    end
-  end
+  // Words come back in request order, at least GBUF_RD_LATENCY cycles after each request
+  // handshake, and each takes the next offset from the return queue.
+  logic [RETURN_COUNT_W-1:0] return_count;
+  slot_word_t return_offset;
 
-  always_comb begin
-    returns_pending = 1'b0;
-    for (int stage = 0; stage < GBUF_RD_LATENCY; stage++) begin
-      returns_pending = returns_pending || return_q[stage].valid;
-    end
-  end
+  cit_fifo #(
+      .WIDTH($bits(slot_word_t)),
+      .DEPTH(RETURN_DEPTH)
+  ) u_return (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rd_fire_s0),
+      .push_ready(return_room),
+      .push_data (offset_s0),
+      .pop_valid (returns_pending),
+      .pop_ready (gbuf_core_rdata_valid),
+      .pop_data  (return_offset),
+      .count     (return_count)
+  );
 
-  assign intake_buf_q_wr_valid = return_q[GBUF_RD_LATENCY-1].valid && is_q_s0;
-  assign intake_buf_kv_wr_valid = return_q[GBUF_RD_LATENCY-1].valid && is_kv_s0;
+  assign intake_buf_q_wr_valid = gbuf_core_rdata_valid && is_q_s0;
+  assign intake_buf_kv_wr_valid = gbuf_core_rdata_valid && is_kv_s0;
   assign intake_buf_wr_select = is_q_s0 ? bank_q : tile_tag_q[0];
-  assign intake_buf_wr_offset = return_q[GBUF_RD_LATENCY-1].offset;
+  assign intake_buf_wr_offset = return_offset;
   assign intake_buf_wr_data = gbuf_core_rdata;
 
-  // The return valid is checked against the return stage by the bound checker, and the block's
-  // exp_alpha is taken from exp_alpha_q.
+  // The block's exp_alpha is taken from exp_alpha_q, and the return count is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = gbuf_core_rdata_valid ^ (^post_q.exp_alpha);
+  assign unused_fields = (^post_q.exp_alpha) ^ (^return_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign intake_flow_q_loaded_valid = (state_q == INTAKE_DRAIN) && !returns_pending && is_q_s0;

@@ -1,4 +1,4 @@
-// Bound checker of the global buffer ports, read latency and slot counts.
+// Bound checker of the global buffer ports, request queues, read latency and slot counts.
 module cit_gbuf_checker
   import cit_pkg::*;
 (
@@ -44,12 +44,24 @@ module cit_gbuf_checker
 
     input logic [GBUF_BANKS-1:0] bank_access_s1,
 
-    input logic [   NUM_SLOTS-1:0]            slot_held_q,
-    input logic [   NUM_SLOTS-1:0][REF_W-1:0] slot_count_q,
-    input logic [NUM_KV_SLOTS-1:0]            gbuf_stmu_kv_idle
+    // crossbar queues and grants
+    input logic       [3+NUM_CORES-1:0]                                          client_ready_q,
+    input logic       [3+NUM_CORES-1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0]             queue_count_q,
+    input gbuf_addr_t [3+NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0]                       queue_addr_q,
+    input logic       [3+NUM_CORES-1:0]                                          client_grant_s0,
+
+    input logic      [   NUM_SLOTS-1:0]            slot_held_q,
+    input logic      [   NUM_SLOTS-1:0][REF_W-1:0] slot_count_q,
+    input slot_gen_t [   NUM_SLOTS-1:0]            slot_gen_q,
+    input logic      [   NUM_SLOTS-1:0]            slot_free,
+    input logic      [   NUM_SLOTS-1:0]            alloc_pick,
+    input logic      [NUM_KV_SLOTS-1:0]            gbuf_stmu_kv_idle
 );
 
-  localparam int unsigned NUM_READERS = 1 + NUM_CORES;
+  localparam int unsigned NUM_CLIENTS = 3 + NUM_CORES;
+  localparam int unsigned CLIENT_KVQ_RD = 1;
+  localparam int unsigned CLIENT_CORE_RD = 3;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(GBUF_REQ_DEPTH + 1);
   localparam int unsigned NUM_DECS = 1 + NUM_CORES;
   localparam int unsigned COUNT_MAX = (1 << REF_W) - 1;
 
@@ -166,30 +178,97 @@ module cit_gbuf_checker
     );
   end
 
-  // READ LATENCY
-  // Each reader's handshakes are shifted by GBUF_RD_LATENCY and compared with
-  // its data valid, which checks one response per granted read at that delay.
-  logic [    NUM_READERS-1:0]                  reader_fire;
-  logic [    NUM_READERS-1:0]                  reader_rdata_valid;
-  logic [GBUF_RD_LATENCY-1:0][NUM_READERS-1:0] reader_fire_pipe;
+  // REQUEST QUEUES
+  typedef logic [NUM_CLIENTS-1:0] client_mask_t;
+  typedef logic [QUEUE_COUNT_W-1:0] queue_count_t;
 
-  assign reader_fire = {
-    core_gbuf_rd_valid & gbuf_core_rd_ready, kvq_gbuf_rd_valid && gbuf_kvq_rd_ready
+  client_mask_t client_fire;
+  client_mask_t client_head_valid;
+
+  assign client_fire = {
+    core_gbuf_rd_valid & gbuf_core_rd_ready,
+    kvq_gbuf_wr_valid && gbuf_kvq_wr_ready,
+    kvq_gbuf_rd_valid && gbuf_kvq_rd_ready,
+    dma_gbuf_wr_valid && gbuf_dma_wr_ready
   };
-  assign reader_rdata_valid = {gbuf_core_rdata_valid, gbuf_kvq_rdata_valid};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reader_fire_pipe <= '0;
-    end else begin
-      reader_fire_pipe <= {reader_fire_pipe[GBUF_RD_LATENCY-2:0], reader_fire};
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_queue
+    assign client_head_valid[client] = queue_count_q[client] != '0;
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count_q[client] <= queue_count_t'(GBUF_REQ_DEPTH))
+    else $error("gbuf request queue %0d over its depth", client);
+
+    a_queue_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count_q[client] == $past(queue_count_q[client]) + queue_count_t'($past(client_fire[client]))
+        - queue_count_t'($past(client_grant_s0[client])))
+    else $error("gbuf request queue %0d count differs from its handshakes and grants", client);
+
+    a_grant_from_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        client_grant_s0[client] |-> client_head_valid[client])
+    else $error("gbuf client %0d granted with an empty queue", client);
+
+    a_ready_not_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        client_ready_q[client] |-> queue_count_q[client] != queue_count_t'(GBUF_REQ_DEPTH))
+    else $error("gbuf client %0d ready with a full queue", client);
+
+    if (client != CLIENT_KVQ_RD) begin : g_ready
+      a_ready_matches_room :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n)
+          |-> client_ready_q[client] == (queue_count_q[client] != queue_count_t'(GBUF_REQ_DEPTH)))
+      else $error("gbuf client %0d ready does not follow its queue room", client);
     end
   end
 
-  a_read_latency :
+  // The quantizer's read head never waits, so its read latency is exact.
+  a_kvq_head_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reader_rdata_valid == reader_fire_pipe[GBUF_RD_LATENCY-1])
-  else $error("gbuf read response missing, extra or late");
+      client_head_valid[CLIENT_KVQ_RD] |-> client_grant_s0[CLIENT_KVQ_RD])
+  else $error("gbuf quantizer read head not granted");
+
+  // READ LATENCY
+  // The quantizer's handshakes, shifted by GBUF_RD_LATENCY, must equal its data valid. Core words
+  // come back in request order, each no earlier than GBUF_RD_LATENCY cycles after its handshake.
+  logic [GBUF_RD_LATENCY-1:0]                kvq_fire_pipe;
+  logic [GBUF_RD_LATENCY-1:0][NUM_CORES-1:0] core_fire_pipe;
+  logic [NUM_CORES-1:0][3:0]                 core_due_q;
+  logic [NUM_CORES-1:0][3:0]                 core_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kvq_fire_pipe  <= '0;
+      core_fire_pipe <= '0;
+      core_due_q     <= '0;
+    end else begin
+      kvq_fire_pipe  <= {kvq_fire_pipe[GBUF_RD_LATENCY-2:0], client_fire[CLIENT_KVQ_RD]};
+      core_fire_pipe <= {core_fire_pipe[GBUF_RD_LATENCY-2:0], client_fire[CLIENT_CORE_RD+:NUM_CORES]};
+      for (int core = 0; core < NUM_CORES; core++) begin
+        core_due_q[core] <= core_due[core] - 4'(gbuf_core_rdata_valid[core]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      core_due[core] = core_due_q[core] + 4'(core_fire_pipe[GBUF_RD_LATENCY-1][core]);
+    end
+  end
+
+  a_kvq_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gbuf_kvq_rdata_valid == kvq_fire_pipe[GBUF_RD_LATENCY-1])
+  else $error("gbuf quantizer read response missing, extra or late");
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_return
+    a_core_read_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gbuf_core_rdata_valid[core] |-> core_due[core] != '0)
+    else $error("gbuf core %0d read response without a request old enough", core);
+  end
 
   // ONE ACCESS PER GRANTED BANK
   // Cores merged on one word share a bank, so the granted-bank set is exactly
@@ -199,18 +278,9 @@ module cit_gbuf_checker
 
   always_comb begin
     granted_banks = '0;
-    if (dma_gbuf_wr_valid && gbuf_dma_wr_ready) begin
-      granted_banks[dma_gbuf_wr_req.addr[GBUF_BANK_W-1:0]] = 1'b1;
-    end
-    if (kvq_gbuf_rd_valid && gbuf_kvq_rd_ready) begin
-      granted_banks[kvq_gbuf_rd_req.addr[GBUF_BANK_W-1:0]] = 1'b1;
-    end
-    if (kvq_gbuf_wr_valid && gbuf_kvq_wr_ready) begin
-      granted_banks[kvq_gbuf_wr_req.addr[GBUF_BANK_W-1:0]] = 1'b1;
-    end
-    for (int core = 0; core < NUM_CORES; core++) begin
-      if (core_gbuf_rd_valid[core] && gbuf_core_rd_ready[core]) begin
-        granted_banks[core_gbuf_rd_req[core].addr[GBUF_BANK_W-1:0]] = 1'b1;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (client_grant_s0[client]) begin
+        granted_banks[queue_addr_q[client][0][GBUF_BANK_W-1:0]] = 1'b1;
       end
     end
   end
@@ -393,6 +463,70 @@ module cit_gbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n) !op_slot_unknown)
   else $error("slot op names no slot");
 
+  // SLOT ALLOCATOR TWINS
+  // Concurrent forms of the slot-allocator proof. The shadow above is the reference model, and
+  // each grant is followed for as long as it is shown.
+  slot_mask_t                 delivered_q;  // grant taken by the tile manager
+  slot_gen_t  [NUM_SLOTS-1:0] step_gen_q;
+  slot_mask_t                 step_pick_q;
+  logic                       grant_fire;
+  logic                       grant_slot_known;
+
+  assign grant_fire = gbuf_stmu_grant_valid && stmu_gbuf_grant_ready;
+  assign grant_slot_known = 32'(gbuf_stmu_grant.slot) < NUM_SLOTS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivered_q <= '0;
+      step_gen_q  <= '0;
+      step_pick_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (alloc_fire && alloc_pick[slot]) begin
+          delivered_q[slot] <= 1'b0;
+        end else if (grant_fire && (32'(gbuf_stmu_grant.slot) == slot)) begin
+          delivered_q[slot] <= 1'b1;
+        end
+      end
+      step_gen_q  <= slot_gen_q;
+      step_pick_q <= alloc_fire ? alloc_pick : '0;
+    end
+  end
+
+  a_alloc_pick_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> $onehot(alloc_pick))
+  else $error("slot alloc picked no slot or more than one");
+
+  a_slot_gen_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_gen_q == gen_granted)
+  else $error("slot generations differ from the port history");
+
+  a_slot_free_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free == shadow_free)
+  else $error("slot free decode differs from the port history");
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_gen_step
+    a_slot_gen_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_gen_q[slot] == step_gen_q[slot] + slot_gen_t'(step_pick_q[slot]))
+    else $error("slot %0d generation moved without a grant or by more than one", slot);
+  end
+
+  a_grant_slot_known :
+  assert property (@(posedge clk) disable iff (!rst_n) gbuf_stmu_grant_valid |-> grant_slot_known)
+  else $error("slot grant names no slot");
+
+  a_grant_gen_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gbuf_stmu_grant_valid && grant_slot_known
+      |-> gbuf_stmu_grant.gen == gen_granted[gbuf_stmu_grant.slot])
+  else $error("slot grant shows a generation other than the slot's own");
+
+  a_grant_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gbuf_stmu_grant_valid && grant_slot_known |-> !delivered_q[gbuf_stmu_grant.slot])
+  else $error("slot grant shown again after the tile manager took it");
+
   // KV IDLE VECTOR
   for (genvar slot = 0; slot < NUM_KV_SLOTS; slot++) begin : g_kv_idle
     a_kv_idle :
@@ -407,6 +541,13 @@ endmodule
 
 bind cit_gbuf cit_gbuf_checker u_gbuf_checker (
     .*,
-    .slot_held_q (u_slots.slot_held_q),
-    .slot_count_q(u_slots.slot_count_q)
+    .client_ready_q (u_xbar.client_ready_q),
+    .queue_count_q  (u_xbar.queue_count_q),
+    .queue_addr_q   (u_xbar.queue_addr_q),
+    .client_grant_s0(u_xbar.client_grant_s0),
+    .slot_held_q    (u_slots.slot_held_q),
+    .slot_count_q   (u_slots.slot_count_q),
+    .slot_gen_q     (u_slots.slot_gen_q),
+    .slot_free      (u_slots.slot_free),
+    .alloc_pick     (u_slots.alloc_pick)
 );

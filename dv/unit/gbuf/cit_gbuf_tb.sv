@@ -11,8 +11,18 @@ module cit_gbuf_tb;
   localparam int unsigned CLIENT_CORE_RD = 3;
   localparam int unsigned COUNT_MAX = (1 << REF_W) - 1;
 
-  // Round robin over seven clients lets a requester wait for the six others once.
-  localparam int unsigned WAIT_LIMIT = NUM_CLIENTS - 1;
+  // A full request queue frees when its head is granted. The head shares its bank by round
+  // robin with five other clients, and the quantizer's read takes the bank at most every other
+  // cycle. A core read also lets the four writes queued ahead of it go first.
+  localparam int unsigned WRITES_AHEAD = 2 * GBUF_REQ_DEPTH;
+  localparam int unsigned WAIT_LIMIT = 2 * (NUM_CLIENTS - 2) * (WRITES_AHEAD + 1);
+  // A core response may trail its request by the waits of its queue on top of the read latency.
+  localparam int unsigned CORE_LATE_LIMIT = GBUF_REQ_DEPTH * WAIT_LIMIT;
+  // A hotspot wait longer than one turn of the other clients
+  localparam int unsigned LONG_WAIT = NUM_CLIENTS - 1;
+  // Writes of one word from the two write clients within this many cycles may land in either
+  // order, and writes this recent may still be queued at a reset.
+  localparam longint WRITE_WINDOW = 64;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam longint SEED = 64'h0C17_7E4B_2F19_A5D3;
 
@@ -133,6 +143,9 @@ module cit_gbuf_tb;
   expect_t                    expect_q           [NUM_READERS] [$];
   gbuf_addr_t                 writes_last_cycle  [          $];
   gbuf_addr_t                 writes_this_cycle  [          $];
+  gbuf_addr_t                 recent_write_addr  [          $];
+  longint                     recent_write_cycle [          $];
+  longint                     last_write_cycle   [2][gbuf_addr_t];
   int                         banks_granted_last;
 
   int                         raw_adjacent_hits;
@@ -283,9 +296,12 @@ module cit_gbuf_tb;
       client_valid[client] = 1'b0;
       client_wait[client]  = 0;
     end
-    foreach (writes_last_cycle[index]) begin
-      memory_known[writes_last_cycle[index]] = 1'b0;
+    // Writes accepted shortly before the reset may have been dropped from their queue.
+    foreach (recent_write_addr[index]) begin
+      memory_known[recent_write_addr[index]] = 1'b0;
     end
+    recent_write_addr.delete();
+    recent_write_cycle.delete();
     writes_last_cycle.delete();
     banks_granted_last = 0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -321,6 +337,9 @@ module cit_gbuf_tb;
     int                          accesses;
     logic                        fire        [NUM_CLIENTS];
     logic       [GBUF_BANKS-1:0] banks;
+    logic                        head_grant  [NUM_CLIENTS];
+    logic                        head_valid  [NUM_CLIENTS];
+    gbuf_addr_t                  head_addr   [NUM_CLIENTS];
     logic                        rdata_valid;
     gbuf_word_t                  rdata;
     expect_t                     entry;
@@ -336,14 +355,21 @@ module cit_gbuf_tb;
       return;
     end
 
-    // Responses due this cycle
+    // Responses: the quantizer's exactly GBUF_RD_LATENCY cycles after its request, a core's in
+    // request order and no earlier than that
     for (int reader = 0; reader < NUM_READERS; reader++) begin
       rdata_valid = (reader == 0) ? gbuf_kvq_rdata_valid : gbuf_core_rdata_valid[reader-1];
       rdata = (reader == 0) ? gbuf_kvq_rdata : gbuf_core_rdata[reader-1];
-      if (expect_q[reader].size() > 0 && expect_q[reader][0].due == cycle) begin
+      if (rdata_valid && (expect_q[reader].size() == 0)) begin
+        fail($sformatf("reader %0d: response without a request", reader));
+      end else if (rdata_valid && (expect_q[reader][0].due > cycle)) begin
+        fail($sformatf("reader %0d: response for word 0x%0h early", reader,
+                       expect_q[reader][0].addr));
+        void'(expect_q[reader].pop_front());
+      end else if (rdata_valid) begin
         entry = expect_q[reader].pop_front();
-        if (!rdata_valid) begin
-          fail($sformatf("reader %0d: response for word 0x%0h missing", reader, entry.addr));
+        if (reader == 0 && entry.due != cycle) begin
+          fail($sformatf("reader 0: response for word 0x%0h late", entry.addr));
         end else if (entry.known && rdata !== entry.data) begin
           fail($sformatf("reader %0d: word 0x%0h read wrong data", reader, entry.addr));
           $display("  read     0x%0h", rdata);
@@ -351,8 +377,14 @@ module cit_gbuf_tb;
         end else if (entry.known) begin
           checked_reads++;
         end
-      end else if (rdata_valid) begin
-        fail($sformatf("reader %0d: response without a request", reader));
+      end
+      if (expect_q[reader].size() > 0) begin
+        if ((reader == 0 && expect_q[reader][0].due <= cycle)
+            || (expect_q[reader][0].due + longint'(CORE_LATE_LIMIT) < cycle)) begin
+          fail($sformatf("reader %0d: response for word 0x%0h missing", reader,
+                         expect_q[reader][0].addr));
+          void'(expect_q[reader].pop_front());
+        end
       end
     end
 
@@ -362,8 +394,47 @@ module cit_gbuf_tb;
       fail($sformatf("%0d bank accesses for %0d granted banks", accesses, banks_granted_last));
     end
 
-    // Handshakes
+    // Grants at the queue heads
     banks = '0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      head_grant[client] = dut.u_xbar.client_grant_s0[client];
+      head_valid[client] = dut.u_xbar.client_valid_s0[client];
+      head_addr[client]  = dut.u_xbar.head_addr_s0[client];
+      if (head_grant[client]) banks[head_addr[client][GBUF_BANK_W-1:0]] = 1'b1;
+    end
+    banks_granted_last = $countones(banks);
+
+    // Cores asking for one word are granted together
+    for (int first = CLIENT_CORE_RD; first < NUM_CLIENTS; first++) begin
+      for (int second = first + 1; second < NUM_CLIENTS; second++) begin
+        if (head_valid[first] && head_valid[second] && head_addr[first] == head_addr[second]
+            && head_grant[first] != head_grant[second]) begin
+          fail($sformatf("clients %0d and %0d split on one word", first, second));
+        end
+      end
+    end
+
+    // Same-bank grants must be core reads of one word
+    for (int first = 0; first < NUM_CLIENTS; first++) begin
+      for (int second = first + 1; second < NUM_CLIENTS; second++) begin
+        if (head_grant[first] && head_grant[second]
+            && head_addr[first][GBUF_BANK_W-1:0] == head_addr[second][GBUF_BANK_W-1:0]) begin
+          if (first < CLIENT_CORE_RD || head_addr[first] != head_addr[second]) begin
+            fail($sformatf("clients %0d and %0d granted one bank in one cycle", first, second));
+          end
+        end
+      end
+    end
+
+    if (head_grant[CLIENT_CORE_RD] && head_grant[CLIENT_CORE_RD+1] && head_grant[CLIENT_CORE_RD+2]
+        && head_grant[CLIENT_CORE_RD+3]
+        && head_addr[CLIENT_CORE_RD] == head_addr[CLIENT_CORE_RD+1]
+        && head_addr[CLIENT_CORE_RD] == head_addr[CLIENT_CORE_RD+2]
+        && head_addr[CLIENT_CORE_RD] == head_addr[CLIENT_CORE_RD+3]) begin
+      broadcast_hits++;
+    end
+
+    // Handshakes
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       fire[client] = client_valid[client] && client_ready(client);
       if (client_valid[client] && !fire[client]) begin
@@ -378,43 +449,12 @@ module cit_gbuf_tb;
       if (fire[client]) begin
         client_wait[client] = 0;
         client_fires[client]++;
-        banks[client_addr[client][GBUF_BANK_W-1:0]] = 1'b1;
         if (post_reset_watch) post_reset_fires++;
       end
     end
-    banks_granted_last = $countones(banks);
 
-    // Cores asking for one word are granted together
-    for (int first = CLIENT_CORE_RD; first < NUM_CLIENTS; first++) begin
-      for (int second = first + 1; second < NUM_CLIENTS; second++) begin
-        if (client_valid[first] && client_valid[second] && client_addr[first] == client_addr[second]
-            && fire[first] != fire[second]) begin
-          fail($sformatf("clients %0d and %0d split on one word", first, second));
-        end
-      end
-    end
-
-    // Same-bank grants must be core reads of one word
-    for (int first = 0; first < NUM_CLIENTS; first++) begin
-      for (int second = first + 1; second < NUM_CLIENTS; second++) begin
-        if (fire[first] && fire[second]
-            && client_addr[first][GBUF_BANK_W-1:0] == client_addr[second][GBUF_BANK_W-1:0]) begin
-          if (first < CLIENT_CORE_RD || client_addr[first] != client_addr[second]) begin
-            fail($sformatf("clients %0d and %0d granted one bank in one cycle", first, second));
-          end
-        end
-      end
-    end
-
-    if (fire[CLIENT_CORE_RD] && fire[CLIENT_CORE_RD+1] && fire[CLIENT_CORE_RD+2]
-        && fire[CLIENT_CORE_RD+3]
-        && client_addr[CLIENT_CORE_RD] == client_addr[CLIENT_CORE_RD+1]
-        && client_addr[CLIENT_CORE_RD] == client_addr[CLIENT_CORE_RD+2]
-        && client_addr[CLIENT_CORE_RD] == client_addr[CLIENT_CORE_RD+3]) begin
-      broadcast_hits++;
-    end
-
-    // Reads see every write granted in an earlier cycle
+    // Reads see every write accepted in an earlier cycle. A write accepted in the cycle of a read
+    // or while it is outstanding may or may not be seen.
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       if (fire[client] && !is_write_client(client)) begin
         address = client_addr[client];
@@ -424,19 +464,38 @@ module cit_gbuf_tb;
         entry.data = memory_image[address];
         expect_q[(client==CLIENT_KVQ_RD)?0 : client-CLIENT_CORE_RD+1].push_back(entry);
         foreach (writes_last_cycle[index]) begin
-          if (writes_last_cycle[index] == address) raw_adjacent_hits++;
+          if (writes_last_cycle[index] == address && entry.known) raw_adjacent_hits++;
         end
       end
     end
     writes_this_cycle.delete();
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       if (fire[client] && is_write_client(client)) begin
-        memory_image[client_addr[client]] = client_data[client];
-        memory_known[client_addr[client]] = 1'b1;
-        writes_this_cycle.push_back(client_addr[client]);
+        int writer;
+        address = client_addr[client];
+        writer = (client == CLIENT_DMA_WR) ? 0 : 1;
+        memory_image[address] = client_data[client];
+        memory_known[address] = 1'b1;
+        if (last_write_cycle[1-writer].exists(address)
+            && cycle - last_write_cycle[1-writer][address] < WRITE_WINDOW) begin
+          memory_known[address] = 1'b0;
+        end
+        last_write_cycle[writer][address] = cycle;
+        for (int reader = 0; reader < NUM_READERS; reader++) begin
+          foreach (expect_q[reader][index]) begin
+            if (expect_q[reader][index].addr == address) expect_q[reader][index].known = 1'b0;
+          end
+        end
+        writes_this_cycle.push_back(address);
+        recent_write_addr.push_back(address);
+        recent_write_cycle.push_back(cycle);
       end
     end
     writes_last_cycle = writes_this_cycle;
+    while (recent_write_cycle.size() > 0 && cycle - recent_write_cycle[0] >= WRITE_WINDOW) begin
+      void'(recent_write_cycle.pop_front());
+      void'(recent_write_addr.pop_front());
+    end
 
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       client_retire[client] = fire[client];
@@ -1066,7 +1125,7 @@ module cit_gbuf_tb;
     if (stale_drops == 0) fail("no stale op or decrement");
     if (applied_decs < 1000) fail($sformatf("only %0d decrements applied", applied_decs));
     if (grants_seen < 100) fail($sformatf("only %0d grants", grants_seen));
-    if (max_wait < WAIT_LIMIT - 1)
+    if (max_wait < LONG_WAIT)
       fail($sformatf("hotspot never reached a long wait (%0d)", max_wait));
 
     $display("[gbuf] cycles %0d, reads checked %0d, broadcasts %0d, read-after-write %0d", cycle,
