@@ -31,11 +31,45 @@ Global buffer
 
 The global buffer holds 16,384 words of 256 bits in 16 single-port banks,
 interleaved by word (bank = address bits [3:0]). Seven clients request words:
-DMA landing writes, quantizer reads and writes, and one read port per core. A
-request is granted when it wins its bank, and read data returns exactly
-``GBUF_RD_LATENCY`` (4) cycles after the grant, so each client sees its
-responses in order. Arbitration per bank is round robin, and reads of one word
-by several cores in one cycle share one bank access.
+DMA landing writes, quantizer reads and writes, and one read port per core.
+
+Each client has a request queue of ``GBUF_REQ_DEPTH`` (2) entries in front of
+the bank arbitration. Its ready is a flop that is high while the queue has
+room, so no path runs from a request input to a ready output. A request that
+is accepted competes for its bank from the next cycle on, at the head of its
+queue. A client that is granted every cycle keeps one entry queued and sees
+its ready stay high.
+
+* The quantizer's read head always wins its bank, so its data returns exactly
+  ``GBUF_RD_LATENCY`` (5) cycles after the request handshake: one cycle in the
+  queue and four from the grant. Its ready drops for one cycle after it took a
+  bank that another head also asked for, so the other clients get a contested
+  bank at least every other cycle.
+* The other six clients share each bank by round robin. Reads of one word by
+  several cores in one cycle share one bank access.
+* A core's data returns in request order, marked by ``gbuf_core_rdata_valid``,
+  no earlier than ``GBUF_RD_LATENCY`` cycles after the handshake and later when
+  its head waits for the bank. The intake keeps the slot offset of each read
+  in flight in a return FIFO of ``GBUF_REQ_DEPTH + GBUF_RD_LATENCY + 1`` (8)
+  entries and issues a read only while that FIFO has room.
+
+Requests that meet on one word follow these rules:
+
+* A read returns every write of its word that was accepted in an earlier
+  cycle. A write accepted in the same cycle as the read or later, before the
+  read data returns, may or may not be seen.
+* A core read waits at the head of its queue while an older write of its word
+  is still queued. It counts the writes queued ahead of it when it is
+  accepted, so later writes never hold it back.
+* The quantizer's read cannot wait, so the youngest queued write of its word
+  is forwarded to its read data instead of the bank word.
+* Writes of one word by the DMA and by the quantizer may land in either order
+  while both are queued. They never meet in a job, because the DMA writes
+  only staging slots and the quantizer only Q and KV slots.
+
+The landing snoop of the quantizer counts a DMA beat when the buffer accepts
+it, which can be before the beat is written to its bank. A quantizer read of
+that word is still served correctly by the forwarding rule above.
 
 The buffer is cut into slots:
 

@@ -49,6 +49,7 @@ module cit_gbuf_checker
     input logic       [3+NUM_CORES-1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0]             queue_count_q,
     input gbuf_addr_t [3+NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0]                       queue_addr_q,
     input logic       [3+NUM_CORES-1:0]                                          client_grant_s0,
+    input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
 
     input logic      [   NUM_SLOTS-1:0]            slot_held_q,
     input logic      [   NUM_SLOTS-1:0][REF_W-1:0] slot_count_q,
@@ -59,7 +60,9 @@ module cit_gbuf_checker
 );
 
   localparam int unsigned NUM_CLIENTS = 3 + NUM_CORES;
+  localparam int unsigned CLIENT_DMA_WR = 0;
   localparam int unsigned CLIENT_KVQ_RD = 1;
+  localparam int unsigned CLIENT_KVQ_WR = 2;
   localparam int unsigned CLIENT_CORE_RD = 3;
   localparam int unsigned QUEUE_COUNT_W = $clog2(GBUF_REQ_DEPTH + 1);
   localparam int unsigned NUM_DECS = 1 + NUM_CORES;
@@ -268,6 +271,23 @@ module cit_gbuf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         gbuf_core_rdata_valid[core] |-> core_due[core] != '0)
     else $error("gbuf core %0d read response without a request old enough", core);
+  end
+
+  // WRITE ORDER
+  // A queued core read counts the writes queued ahead of it, which can never be more than the
+  // writes still queued. The data seen by each read is checked by the unit testbench.
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_order
+    for (genvar entry = 0; entry < GBUF_REQ_DEPTH; entry++) begin : g_entry
+      for (genvar writer = 0; writer < 2; writer++) begin : g_writer
+        localparam int unsigned WRITER_CLIENT = (writer == 0) ? CLIENT_DMA_WR : CLIENT_KVQ_WR;
+
+        a_core_older_bound :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            queue_count_q[CLIENT_CORE_RD+core] > queue_count_t'(entry)
+            |-> core_older_q[core][entry][writer] <= queue_count_q[WRITER_CLIENT])
+        else $error("gbuf core %0d read counts more older writes than are queued", core);
+      end
+    end
   end
 
   // ONE ACCESS PER GRANTED BANK
@@ -545,6 +565,7 @@ bind cit_gbuf cit_gbuf_checker u_gbuf_checker (
     .queue_count_q  (u_xbar.queue_count_q),
     .queue_addr_q   (u_xbar.queue_addr_q),
     .client_grant_s0(u_xbar.client_grant_s0),
+    .core_older_q   (u_xbar.core_older_q),
     .slot_held_q    (u_slots.slot_held_q),
     .slot_count_q   (u_slots.slot_count_q),
     .slot_gen_q     (u_slots.slot_gen_q),
