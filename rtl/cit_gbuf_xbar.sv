@@ -55,54 +55,54 @@ module cit_gbuf_xbar
   localparam client_mask_t KVQ_RD_CLIENT = client_mask_t'(1 << CLIENT_KVQ_RD);
   localparam queue_count_t QUEUE_FULL = queue_count_t'(GBUF_REQ_DEPTH);
 
-  client_mask_t                                         client_valid_in;
-  gbuf_addr_t   [NUM_CLIENTS-1:0]                       client_addr_in;
-  gbuf_word_t   [NUM_WRITERS-1:0]                       writer_data_in;
-  client_mask_t                                         client_ready_q;
-  client_mask_t                                         client_push;
-  queue_count_t [NUM_CLIENTS-1:0]                       queue_count_q;
-  queue_count_t [NUM_CLIENTS-1:0]                       queue_count_next;
-  queue_count_t [NUM_CLIENTS-1:0]                       queue_push_index;
-  gbuf_addr_t   [NUM_CLIENTS-1:0][GBUF_REQ_DEPTH-1:0]   queue_addr_q;
-  gbuf_word_t   [NUM_WRITERS-1:0][GBUF_REQ_DEPTH-1:0]   queue_data_q;
-  // queued writes of each write client that are older than each queued core read
-  queue_count_t [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][NUM_WRITERS-1:0] core_older_q;
-  logic                                                 kvq_read_allowed;
-  logic                                                 forward_hit_s0;
-  gbuf_word_t                                           forward_data_s0;
-  logic                                                 forward_valid_s1;
-  logic                                                 forward_valid_s2;
-  logic                                                 forward_valid_s3;
-  gbuf_word_t                                           forward_data_s1;
-  gbuf_word_t                                           forward_data_s2;
-  gbuf_word_t                                           forward_data_s3;
+  client_mask_t                                                        client_valid_in;
+  gbuf_addr_t   [NUM_CLIENTS-1:0]                                      client_addr_in;
+  gbuf_word_t   [NUM_WRITERS-1:0]                                      writer_data_in;
+  client_mask_t                                                        client_ready_q;
+  client_mask_t                                                        client_push;
+  queue_count_t [NUM_CLIENTS-1:0]                                      queue_count_q;
+  queue_count_t [NUM_CLIENTS-1:0]                                      queue_count_next;
+  queue_count_t [NUM_CLIENTS-1:0]                                      queue_push_index;
+  gbuf_addr_t   [NUM_CLIENTS-1:0][GBUF_REQ_DEPTH-1:0]                  queue_addr_q;
+  gbuf_word_t   [NUM_WRITERS-1:0][GBUF_REQ_DEPTH-1:0]                  queue_data_q;
+  // writes queued ahead of each core read, per write client
+  queue_count_t [  NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][NUM_WRITERS-1:0] core_older_q;
+  logic                                                                kvq_read_allowed;
+  logic                                                                forward_hit_s0;
+  gbuf_word_t                                                          forward_data_s0;
+  logic                                                                forward_valid_s1;
+  logic                                                                forward_valid_s2;
+  logic                                                                forward_valid_s3;
+  gbuf_word_t                                                          forward_data_s1;
+  gbuf_word_t                                                          forward_data_s2;
+  gbuf_word_t                                                          forward_data_s3;
 
-  client_mask_t                                         head_valid_s0;
-  gbuf_addr_t   [NUM_CLIENTS-1:0]                       head_addr_s0;
-  core_mask_t                                           core_blocked_s0;
-  client_mask_t                                         client_valid_s0;
-  client_mask_t [ GBUF_BANKS-1:0]                       bank_request_s0;
-  client_mask_t [ GBUF_BANKS-1:0]                       bank_winner_s0;
-  logic         [ GBUF_BANKS-1:0]                       bank_contested_s0;
-  client_mask_t [ GBUF_BANKS-1:0]                       bank_priority_q;
-  client_mask_t                                         client_win_s0;
-  core_mask_t                                           core_grant_s0;
-  client_mask_t                                         client_grant_s0;
+  client_mask_t                                                        head_valid_s0;
+  gbuf_addr_t   [NUM_CLIENTS-1:0]                                      head_addr_s0;
+  core_mask_t                                                          core_blocked_s0;
+  client_mask_t                                                        client_valid_s0;
+  client_mask_t [ GBUF_BANKS-1:0]                                      bank_request_s0;
+  client_mask_t [ GBUF_BANKS-1:0]                                      bank_winner_s0;
+  logic         [ GBUF_BANKS-1:0]                                      bank_contested_s0;
+  client_mask_t [ GBUF_BANKS-1:0]                                      bank_priority_q;
+  client_mask_t                                                        client_win_s0;
+  core_mask_t                                                          core_grant_s0;
+  client_mask_t                                                        client_grant_s0;
 
-  gbuf_word_t                                           dma_wdata_s1;
-  gbuf_word_t                                           kvq_wdata_s1;
-  logic         [ GBUF_BANKS-1:0]                       bank_kvq_write_s1;
+  gbuf_word_t                                                          dma_wdata_s1;
+  gbuf_word_t                                                          kvq_wdata_s1;
+  logic         [ GBUF_BANKS-1:0]                                      bank_kvq_write_s1;
 
-  logic         [NUM_READERS-1:0]                       reader_grant_s0;
-  bank_id_t     [NUM_READERS-1:0]                       reader_bank_s0;
-  logic         [NUM_READERS-1:0]                       reader_valid_s1;
-  logic         [NUM_READERS-1:0]                       reader_valid_s2;
-  logic         [NUM_READERS-1:0]                       reader_valid_s3;
-  logic         [NUM_READERS-1:0]                       reader_valid_s4;
-  bank_id_t     [NUM_READERS-1:0]                       reader_bank_s1;
-  bank_id_t     [NUM_READERS-1:0]                       reader_bank_s2;
-  bank_id_t     [NUM_READERS-1:0]                       reader_bank_s3;
-  gbuf_word_t   [NUM_READERS-1:0]                       reader_rdata_s4;
+  logic         [NUM_READERS-1:0]                                      reader_grant_s0;
+  bank_id_t     [NUM_READERS-1:0]                                      reader_bank_s0;
+  logic         [NUM_READERS-1:0]                                      reader_valid_s1;
+  logic         [NUM_READERS-1:0]                                      reader_valid_s2;
+  logic         [NUM_READERS-1:0]                                      reader_valid_s3;
+  logic         [NUM_READERS-1:0]                                      reader_valid_s4;
+  bank_id_t     [NUM_READERS-1:0]                                      reader_bank_s1;
+  bank_id_t     [NUM_READERS-1:0]                                      reader_bank_s2;
+  bank_id_t     [NUM_READERS-1:0]                                      reader_bank_s3;
+  gbuf_word_t   [NUM_READERS-1:0]                                      reader_rdata_s4;
 
   // CLIENT REQUESTS
   always_comb begin
@@ -179,9 +179,8 @@ module cit_gbuf_xbar
                 client_grant_s0[WRITER_CLIENT[writer]]
             );
           end else if (client_grant_s0[WRITER_CLIENT[writer]]) begin
-            core_older_q[core][entry][writer] <= older_left(
-                core_older_q[core][entry][writer], client_grant_s0[WRITER_CLIENT[writer]]
-            );
+            core_older_q[core][entry][writer] <= older_left(core_older_q[core][entry][writer],
+                                                            client_grant_s0[WRITER_CLIENT[writer]]);
           end
         end
       end
@@ -279,8 +278,8 @@ module cit_gbuf_xbar
       masked = shared & bank_priority_q[bank];
       source = (|masked) ? masked : shared;
       bank_contested_s0[bank] = bank_request_s0[bank][CLIENT_KVQ_RD] && (|shared);
-      bank_winner_s0[bank] = bank_request_s0[bank][CLIENT_KVQ_RD] ? KVQ_RD_CLIENT
-                                                                  : lowest_one(source);
+      bank_winner_s0[bank] = bank_request_s0[bank][CLIENT_KVQ_RD] ? KVQ_RD_CLIENT :
+          lowest_one(source);
       client_win_s0 = client_win_s0 | bank_winner_s0[bank];
     end
   end

@@ -45,10 +45,10 @@ module cit_gbuf_checker
     input logic [GBUF_BANKS-1:0] bank_access_s1,
 
     // crossbar queues and grants
-    input logic       [3+NUM_CORES-1:0]                                          client_ready_q,
-    input logic       [3+NUM_CORES-1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0]             queue_count_q,
-    input gbuf_addr_t [3+NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0]                       queue_addr_q,
-    input logic       [3+NUM_CORES-1:0]                                          client_grant_s0,
+    input logic [3+NUM_CORES-1:0] client_ready_q,
+    input logic [3+NUM_CORES-1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] queue_count_q,
+    input gbuf_addr_t [3+NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0] queue_addr_q,
+    input logic [3+NUM_CORES-1:0] client_grant_s0,
     input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
 
     input logic      [   NUM_SLOTS-1:0]            slot_held_q,
@@ -204,9 +204,13 @@ module cit_gbuf_checker
     else $error("gbuf request queue %0d over its depth", client);
 
     a_queue_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        queue_count_q[client] == $past(queue_count_q[client]) + queue_count_t'($past(client_fire[client]))
-        - queue_count_t'($past(client_grant_s0[client])))
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count_q[client] == $past(
+        queue_count_q[client]
+    ) + queue_count_t'($past(
+        client_fire[client]
+    )) - queue_count_t'($past(
+        client_grant_s0[client]
+    )))
     else $error("gbuf request queue %0d count differs from its handshakes and grants", client);
 
     a_grant_from_head :
@@ -221,8 +225,9 @@ module cit_gbuf_checker
 
     if (client != CLIENT_KVQ_RD) begin : g_ready
       a_ready_matches_room :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n)
-          |-> client_ready_q[client] == (queue_count_q[client] != queue_count_t'(GBUF_REQ_DEPTH)))
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) |-> client_ready_q[client] == (queue_count_q[client] != queue_count_t'(GBUF_REQ_DEPTH)))
       else $error("gbuf client %0d ready does not follow its queue room", client);
     end
   end
@@ -238,8 +243,8 @@ module cit_gbuf_checker
   // come back in request order, each no earlier than GBUF_RD_LATENCY cycles after its handshake.
   logic [GBUF_RD_LATENCY-1:0]                kvq_fire_pipe;
   logic [GBUF_RD_LATENCY-1:0][NUM_CORES-1:0] core_fire_pipe;
-  logic [NUM_CORES-1:0][3:0]                 core_due_q;
-  logic [NUM_CORES-1:0][3:0]                 core_due;
+  logic [      NUM_CORES-1:0][          3:0] core_due_q;
+  logic [      NUM_CORES-1:0][          3:0] core_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,8 +252,10 @@ module cit_gbuf_checker
       core_fire_pipe <= '0;
       core_due_q     <= '0;
     end else begin
-      kvq_fire_pipe  <= {kvq_fire_pipe[GBUF_RD_LATENCY-2:0], client_fire[CLIENT_KVQ_RD]};
-      core_fire_pipe <= {core_fire_pipe[GBUF_RD_LATENCY-2:0], client_fire[CLIENT_CORE_RD+:NUM_CORES]};
+      kvq_fire_pipe <= {kvq_fire_pipe[GBUF_RD_LATENCY-2:0], client_fire[CLIENT_KVQ_RD]};
+      core_fire_pipe <= {
+        core_fire_pipe[GBUF_RD_LATENCY-2:0], client_fire[CLIENT_CORE_RD+:NUM_CORES]
+      };
       for (int core = 0; core < NUM_CORES; core++) begin
         core_due_q[core] <= core_due[core] - 4'(gbuf_core_rdata_valid[core]);
       end
