@@ -149,6 +149,8 @@ module cit_gbuf_tb;
   int                         banks_granted_last;
 
   int                         raw_adjacent_hits;
+  int                         forward_hits;
+  int                         held_core_reads;
   int                         broadcast_hits;
   int                         checked_reads;
   int                         post_reset_fires;
@@ -425,6 +427,12 @@ module cit_gbuf_tb;
         end
       end
     end
+
+    // Quantizer reads served from a queued write, and core reads held behind an older write
+    if (dut.u_xbar.forward_valid_s1) forward_hits++;
+    held_core_reads += $countones(
+        dut.u_xbar.core_blocked_s0 & dut.u_xbar.head_valid_s0[CLIENT_CORE_RD+:NUM_CORES]
+    );
 
     if (head_grant[CLIENT_CORE_RD] && head_grant[CLIENT_CORE_RD+1] && head_grant[CLIENT_CORE_RD+2]
         && head_grant[CLIENT_CORE_RD+3]
@@ -1013,6 +1021,8 @@ module cit_gbuf_tb;
     post_reset_watch = 1'b0;
     post_reset_fires = 0;
     raw_adjacent_hits = 0;
+    forward_hits = 0;
+    held_core_reads = 0;
     broadcast_hits = 0;
     checked_reads = 0;
     stale_drops = 0;
@@ -1121,6 +1131,8 @@ module cit_gbuf_tb;
     // Coverage of the cases above
     if (raw_adjacent_hits == 0) fail("no read met a write of the previous cycle");
     if (broadcast_hits == 0) fail("no four-core broadcast read");
+    if (forward_hits == 0) fail("no quantizer read served from a queued write");
+    if (held_core_reads == 0) fail("no core read held behind an older write");
     if (checked_reads < 10000) fail($sformatf("only %0d reads compared", checked_reads));
     if (stale_drops == 0) fail("no stale op or decrement");
     if (applied_decs < 1000) fail($sformatf("only %0d decrements applied", applied_decs));
@@ -1132,6 +1144,8 @@ module cit_gbuf_tb;
              checked_reads, broadcast_hits, raw_adjacent_hits);
     $display("[gbuf] grants %0d, decrements %0d, stale drops %0d, longest wait %0d", grants_seen,
              applied_decs, stale_drops, max_wait);
+    $display("[gbuf] forwarded reads %0d, core reads held behind a write %0d", forward_hits,
+             held_core_reads);
     if (errors != 0) begin
       $fatal(1, "gbuf unit test FAILED with %0d errors", errors);
     end
