@@ -1,0 +1,566 @@
+// Quantizer unit test: queued Q, K and V items against the model's group quantization, with service times.
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcit_kvq.h"
+#include "cit_numerics.h"
+#include "verilated.h"
+
+#ifndef KVQ_READ_LATENCY
+#define KVQ_READ_LATENCY 4
+#endif
+
+namespace {
+
+// GLOBAL BUFFER MAP (cit_pkg)
+constexpr int kWords = 16384;
+constexpr int kStageSlots = 4;
+constexpr int kStageSlotWords = 512;
+constexpr int kQBase = 2048;
+constexpr int kQSlotWords = 288;
+constexpr int kKvBase = kQBase + 4 * kQSlotWords;
+constexpr int kKvSlotWords = 416;
+constexpr int kFirstQSlot = 4;
+constexpr int kFirstKvSlot = 8;
+constexpr int kKvSlots = 31;
+constexpr int kTileKeys = 64;
+constexpr int kLanes = 128;
+constexpr int kTileReads = 512;
+
+// Service budget of a queued item beyond its reads, and of a K and V pair of one tile
+constexpr uint64_t kItemOverhead = 16;
+constexpr uint64_t kTileBudget = 1024;
+
+enum Kind { kKindQ = 0, kKindK = 1, kKindV = 2 };
+
+using Word = std::array<uint16_t, 16>;
+
+int slot_base(int slot) {
+  if (slot < kFirstQSlot) return slot * kStageSlotWords;
+  if (slot < kFirstKvSlot) return kQBase + (slot - kFirstQSlot) * kQSlotWords;
+  return kKvBase + (slot - kFirstKvSlot) * kKvSlotWords;
+}
+
+// PORT PACKING
+template <typename T>
+void put_bits(T& target, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      target[bit / 32] |= mask;
+    } else {
+      target[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& source, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    value |= uint64_t((source[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+template <typename T>
+void put_word(T& target, int lsb, const Word& word) {
+  for (int f = 0; f < 16; ++f) put_bits(target, lsb + 16 * f, 16, word[f]);
+}
+
+template <typename T>
+Word get_word(const T& source, int lsb) {
+  Word word;
+  for (int f = 0; f < 16; ++f) word[f] = uint16_t(get_bits(source, lsb + 16 * f, 16));
+  return word;
+}
+
+// ITEMS
+struct Item {
+  Kind kind = kKindK;
+  bool head_dim_128 = true;
+  int group = 128;  // 32, 64 or 128
+  int rows = 64;
+  bool upper_active = true;  // second head at d = 64
+  int tag = 0;
+  int dest_slot = kFirstKvSlot;
+  bool dest_upper = false;
+  bool queued_pair = false;  // V of a timed K and V pair
+  // Filled when scheduled
+  int stage_slot = -1;
+  int stage_gen = 0;
+  std::vector<std::pair<int, Word>> beats;  // landed beats
+  std::map<int, Word> expected;             // destination word to its contents
+  uint64_t work_cycle = 0, ready_cycle = UINT64_MAX, done_cycle = UINT64_MAX;
+  int stage_beats = 0;
+};
+
+bool lane_active(const Item& item, int lane) {
+  if (item.head_dim_128) return true;
+  return lane < 64 || item.upper_active;
+}
+
+void set_field(Word& word, int bit, int width, uint32_t value) {
+  for (int i = 0; i < width; ++i) {
+    const int b = bit + i;
+    const uint16_t mask = uint16_t(1u << (b % 16));
+    if ((value >> i) & 1) {
+      word[b / 16] |= mask;
+    } else {
+      word[b / 16] &= uint16_t(~mask);
+    }
+  }
+}
+
+// Random BF16 data with a spread of exponents, equal groups and the odd non-finite value
+uint16_t random_bf16(std::mt19937& rng, int style) {
+  std::uniform_int_distribution<int> pick(0, 999);
+  const int p = pick(rng);
+  if (style == 1) return 0x3F80;  // all equal
+  if (style == 2) return 0x0000;  // all zero
+  if (p < 3) return 0x7F80;       // infinity
+  if (p < 5) return 0xFFC1;       // NaN
+  if (p < 40) return uint16_t(rng() & 0x8000);
+  const uint16_t sign = uint16_t(rng() & 0x8000);
+  const int exponent = 100 + int(rng() % 40);
+  return uint16_t(sign | (exponent << 7) | (rng() & 0x7F));
+}
+
+// Builds the staging tile, its landing beats and the expected destination words.
+void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
+  std::vector<std::array<uint16_t, kLanes>> tile(kTileKeys);
+  const int style = int(rng() % 16);
+  for (int r = 0; r < kTileKeys; ++r) {
+    for (int l = 0; l < kLanes; ++l) tile[r][l] = random_bf16(rng, style == 0 ? 1 : (style == 1 ? 2 : 0));
+  }
+
+  // Staging contents: masked rows and lanes keep stale values and never land
+  const int base = slot_base(item.stage_slot);
+  item.beats.clear();
+  for (int r = 0; r < kTileKeys; ++r) {
+    for (int w = 0; w < 8; ++w) {
+      Word word;
+      for (int f = 0; f < 16; ++f) word[f] = tile[r][16 * w + f];
+      const bool lands = r < item.rows && lane_active(item, 16 * w);
+      if (lands) {
+        item.beats.push_back({base + 8 * r + w, word});
+      } else {
+        for (int f = 0; f < 16; ++f) word[f] = uint16_t(rng());
+        memory[base + 8 * r + w] = word;
+      }
+    }
+  }
+  item.stage_beats = int(item.beats.size());
+
+  // Expected words from the model
+  const cit::QuantFormat format =
+      item.kind == kKindQ ? cit::kQuantQ : (item.kind == kKindK ? cit::kQuantK : cit::kQuantV);
+  const int dest = slot_base(item.dest_slot);
+  item.expected.clear();
+  auto word_at = [&](int address) -> Word& {
+    auto found = item.expected.find(address);
+    if (found == item.expected.end()) found = item.expected.emplace(address, Word{}).first;
+    return found->second;
+  };
+
+  if (item.kind != kKindV) {
+    const int d = item.head_dim_128 ? 128 : 64;
+    const int width = std::min(item.group, d);
+    for (int r = 0; r < kTileKeys; ++r) {
+      const int row = item.kind == kKindQ ? r + (item.dest_upper ? 64 : 0) : r;
+      for (int g = 0; g < kLanes / width; ++g) {
+        uint16_t x[128];
+        uint8_t valid[128];
+        int32_t q[128];
+        for (int i = 0; i < width; ++i) {
+          const int l = g * width + i;
+          x[i] = tile[r][l];
+          valid[i] = r < item.rows && lane_active(item, l);
+        }
+        const uint16_t scale = cit::quantize_group_bf16(format, x, valid, width, q, nullptr);
+        for (int i = 0; i < width; ++i) {
+          const int l = g * width + i;
+          if (item.kind == kKindK) {
+            set_field(word_at(dest + 4 * row + l / 32), 8 * (l % 32), 8, uint32_t(q[i]) & 0xFF);
+          } else {
+            set_field(word_at(dest + 2 * row + l / 64), 4 * (l % 64), 4, uint32_t(q[i]) & 0xF);
+          }
+        }
+        const int scale_base = item.kind == kKindK ? 384 : 256;
+        set_field(word_at(dest + scale_base + row / 4), 16 * ((row % 4) * 4 + g), 16, scale);
+      }
+      // Fields of absent groups are 0
+      const int scale_base = item.kind == kKindK ? 384 : 256;
+      word_at(dest + scale_base + row / 4);
+    }
+  } else {
+    const int width = std::min(item.group, 64);
+    for (int l = 0; l < kLanes; ++l) {
+      Word& lane_word = word_at(dest + 256 + l);
+      for (int kg = 0; kg < kTileKeys / width; ++kg) {
+        uint16_t x[64];
+        uint8_t valid[64];
+        int32_t q[64];
+        for (int i = 0; i < width; ++i) {
+          const int k = kg * width + i;
+          x[i] = tile[k][l];
+          valid[i] = k < item.rows && lane_active(item, l);
+        }
+        const uint16_t scale = cit::quantize_group_bf16(format, x, valid, width, q, nullptr);
+        for (int i = 0; i < width; ++i) set_field(lane_word, 4 * (kg * width + i), 4, uint32_t(q[i]) & 0xF);
+        set_field(word_at(dest + 400 + l / 8), 16 * ((l % 8) * 2 + kg), 16, scale);
+      }
+      word_at(dest + 400 + l / 8);
+    }
+  }
+}
+
+// BENCH
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vcit_kvq> top;
+  std::mt19937 rng;
+  std::vector<Word> memory = std::vector<Word>(kWords);
+  uint64_t cycle = 0;
+  int failures = 0;
+
+  // Ready probabilities in percent
+  int read_ready = 100, write_ready = 100, dec_ready = 100, land_rate = 100;
+
+  std::deque<std::pair<uint64_t, int>> returns;  // due cycle, address
+  std::vector<Item> items;
+  size_t next_work = 0, next_land = 0, next_done = 0, next_dec = 0;
+  size_t land_beat = 0;
+  std::array<bool, kStageSlots> stage_busy{};
+  std::array<int, kStageSlots> stage_gen{};
+  std::deque<size_t> land_order;  // items with a staging slot, in work order
+  std::map<int, std::deque<size_t>> pending_writes;  // destination word to the items that owe it
+  std::deque<size_t> dec_expected;
+
+  Bench(int argc, char** argv, uint32_t seed) : context(new VerilatedContext), rng(seed) {
+    context->commandArgs(argc, argv);
+    top.reset(new Vcit_kvq(context.get()));
+  }
+
+  void fail(const std::string& message) {
+    if (failures < 20) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, message.c_str());
+    ++failures;
+  }
+
+  bool chance(int percent) { return int(rng() % 100) < percent; }
+
+  void reset() {
+    top->rst_n = 0;
+    top->clk = 0;
+    top->stmu_kvq_work_valid = 0;
+    top->dma_kvq_land_valid = 0;
+    top->gbuf_kvq_rd_ready = 0;
+    top->gbuf_kvq_rdata_valid = 0;
+    top->gbuf_kvq_wr_ready = 0;
+    top->gbuf_kvq_dec_ready = 0;
+    top->cmd_unit_drain = 0;
+    for (int i = 0; i < 4; ++i) {
+      top->eval();
+      top->clk = 1;
+      top->eval();
+      top->clk = 0;
+    }
+    top->rst_n = 1;
+    top->eval();
+  }
+
+  // Allocates staging slots in work order; the work goes out before its beats land.
+  void schedule() {
+    while (next_work < items.size() && land_order.size() < kStageSlots * 2) {
+      Item& item = items[next_work];
+      if (item.stage_slot >= 0) break;
+      int slot = -1;
+      for (int s = 0; s < kStageSlots; ++s) {
+        if (!stage_busy[s]) {
+          slot = s;
+          break;
+        }
+      }
+      if (slot < 0) break;
+      stage_busy[slot] = true;
+      stage_gen[slot] = (stage_gen[slot] + 1) & 0xF;
+      item.stage_slot = slot;
+      item.stage_gen = stage_gen[slot];
+      prepare(item, memory, rng);
+      land_order.push_back(next_work);
+      break;
+    }
+  }
+
+  void drive_work() {
+    if (next_work < items.size() && items[next_work].stage_slot >= 0) {
+      const Item& item = items[next_work];
+      top->stmu_kvq_work_valid = 1;
+      auto& w = top->stmu_kvq_work;
+      put_bits(w, 0, 1, item.dest_upper);
+      put_bits(w, 1, 6, item.dest_slot);
+      put_bits(w, 7, 2, item.head_dim_128 ? 3 : (item.upper_active ? 3 : 1));
+      const uint64_t rows_mask = item.rows >= 64 ? ~0ull : ((1ull << item.rows) - 1);
+      put_bits(w, 9, 64, rows_mask);
+      put_bits(w, 73, 10, item.stage_beats);
+      put_bits(w, 83, 4, item.stage_gen);
+      put_bits(w, 87, 6, item.stage_slot);
+      put_bits(w, 93, 2, item.group == 32 ? 0 : (item.group == 64 ? 1 : 2));
+      put_bits(w, 95, 1, item.head_dim_128);
+      put_bits(w, 96, 2, item.kind);
+      put_bits(w, 98, 2, item.tag);
+    } else {
+      top->stmu_kvq_work_valid = 0;
+    }
+  }
+
+  void drive_land() {
+    top->dma_kvq_land_valid = 0;
+    if (land_order.empty() || !chance(land_rate)) return;
+    // Beats land in work order, one item after the other
+    for (size_t index : land_order) {
+      Item& item = items[index];
+      if (item.ready_cycle != UINT64_MAX) continue;
+      if (item.beats.empty()) {
+        item.ready_cycle = cycle;
+        continue;
+      }
+      const auto& beat = item.beats[land_beat];
+      top->dma_kvq_land_valid = 1;
+      put_bits(top->dma_kvq_land, 256, 14, beat.first);
+      put_word(top->dma_kvq_land, 0, beat.second);
+      memory[beat.first] = beat.second;
+      if (++land_beat == item.beats.size()) {
+        land_beat = 0;
+        item.ready_cycle = cycle + 1;
+      }
+      return;
+    }
+  }
+
+  void step() {
+    // Inputs of this cycle
+    schedule();
+    drive_work();
+    drive_land();
+    top->gbuf_kvq_rd_ready = chance(read_ready);
+    top->gbuf_kvq_wr_ready = chance(write_ready);
+    top->gbuf_kvq_dec_ready = chance(dec_ready);
+    top->gbuf_kvq_rdata_valid = 0;
+    if (!returns.empty() && returns.front().first == cycle) {
+      top->gbuf_kvq_rdata_valid = 1;
+      put_word(top->gbuf_kvq_rdata, 0, memory[returns.front().second]);
+      returns.pop_front();
+    }
+    top->eval();
+
+    // Handshakes
+    const bool work_taken = top->stmu_kvq_work_valid && top->kvq_stmu_work_ready;
+    if (top->kvq_gbuf_rd_valid && top->gbuf_kvq_rd_ready) {
+      returns.push_back({cycle + KVQ_READ_LATENCY, int(top->kvq_gbuf_rd_req)});
+    }
+    if (top->kvq_gbuf_wr_valid && top->gbuf_kvq_wr_ready) check_write();
+    if (top->kvq_gbuf_dec_valid && top->gbuf_kvq_dec_ready) check_dec();
+    if (top->kvq_stmu_done_valid) check_done();
+
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    ++cycle;
+
+    if (work_taken) {
+      items[next_work].work_cycle = cycle;
+      dec_expected.push_back(next_work);
+      for (const auto& entry : items[next_work].expected) pending_writes[entry.first].push_back(next_work);
+      ++next_work;
+    }
+  }
+
+  void check_write() {
+    const int address = int(get_bits(top->kvq_gbuf_wr_req, 256, 14));
+    const Word data = get_word(top->kvq_gbuf_wr_req, 0);
+    auto found = pending_writes.find(address);
+    if (found == pending_writes.end()) {
+      fail("write of word " + std::to_string(address) + " that no open item expects");
+      return;
+    }
+    const size_t index = found->second.front();
+    const Item& item = items[index];
+    const Word& expected = item.expected.at(address);
+    if (data != expected) {
+      char text[160];
+      int f = 0;
+      while (f < 15 && data[f] == expected[f]) ++f;
+      std::snprintf(text, sizeof text, "item %zu kind %d word %d field %d: 0x%04x, expected 0x%04x", index,
+                    item.kind, address - slot_base(item.dest_slot), f, data[f], expected[f]);
+      fail(text);
+    }
+    found->second.pop_front();
+    if (found->second.empty()) pending_writes.erase(found);
+  }
+
+  void check_dec() {
+    const int slot = int(get_bits(&top->kvq_gbuf_dec, 4, 6));
+    const int gen = int(get_bits(&top->kvq_gbuf_dec, 0, 4));
+    if (dec_expected.empty()) {
+      fail("staging decrement without an item");
+      return;
+    }
+    const Item& item = items[dec_expected.front()];
+    if (slot != item.stage_slot || gen != item.stage_gen) fail("staging decrement out of order");
+    dec_expected.pop_front();
+    stage_busy[item.stage_slot] = false;
+  }
+
+  void check_done() {
+    const int done = int(top->kvq_stmu_done);
+    if (next_done >= next_work) {
+      fail("done without an item");
+      return;
+    }
+    Item& item = items[next_done];
+    const int expected = (item.tag << 8) | (item.kind << 6) | item.dest_slot;
+    if (done != expected) fail("done message out of work order");
+    for (const auto& entry : item.expected) {
+      auto found = pending_writes.find(entry.first);
+      if (found != pending_writes.end() && found->second.front() == next_done) {
+        fail("done before word " + std::to_string(entry.first - slot_base(item.dest_slot)) + " was written");
+        break;
+      }
+    }
+    item.done_cycle = cycle;
+    while (!land_order.empty() && land_order.front() <= next_done) land_order.pop_front();
+    ++next_done;
+  }
+
+  bool run(uint64_t limit) {
+    const uint64_t end = cycle + limit;
+    while (next_done < items.size() && cycle < end) step();
+    for (int i = 0; i < 64; ++i) step();
+    if (next_done < items.size()) fail("items not done within the cycle limit");
+    if (!pending_writes.empty()) fail(std::to_string(pending_writes.size()) + " expected words not written");
+    if (!dec_expected.empty()) fail("staging decrements missing");
+    return failures == 0;
+  }
+};
+
+// SEQUENCES
+Item make_item(Kind kind, bool d128, int group, int rows, bool upper, int slot, int tag) {
+  Item item;
+  item.kind = kind;
+  item.head_dim_128 = d128;
+  item.group = group;
+  item.rows = rows;
+  item.upper_active = upper;
+  item.dest_slot = slot;
+  item.tag = tag;
+  return item;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv, 11);
+  bench.reset();
+  std::printf("kvq unit test, read latency %d\n", KVQ_READ_LATENCY);
+
+  // Timed stream: queued K and V pairs over both head dimensions and every group size
+  struct Shape {
+    bool d128;
+    int group;
+    int rows;
+    bool upper;
+  };
+  const std::vector<Shape> shapes = {
+      {true, 128, 64, true}, {true, 64, 64, true},  {true, 32, 64, true},  {false, 64, 64, true},
+      {false, 32, 64, true}, {false, 128, 64, false}, {true, 128, 37, true}, {true, 32, 5, true},
+      {false, 64, 23, false}, {false, 32, 64, false}, {true, 64, 1, true},  {false, 128, 50, true},
+  };
+  int kv_slot = kFirstKvSlot;
+  int tag = 0;
+  for (int pass = 0; pass < 2; ++pass) {
+    for (const Shape& shape : shapes) {
+      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
+      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      tag = (tag + 1) & 3;
+    }
+  }
+  const size_t timed_items = bench.items.size();
+  bool ok = bench.run(4'000'000);
+
+  // Service time: from the later of the item's landing and the previous done
+  uint64_t previous_done = 0, total = 0, pair_worst = 0, queued_items = 0;
+  uint64_t queued_total = 0;
+  for (size_t i = 0; i < timed_items && ok; ++i) {
+    const Item& item = bench.items[i];
+    const bool queued = item.ready_cycle <= previous_done;
+    const uint64_t begin = std::max(item.ready_cycle, previous_done);
+    const uint64_t service = item.done_cycle - std::min(begin, item.done_cycle);
+    if (queued && i >= 4) {
+      ++queued_items;
+      queued_total += service;
+    }
+    if (item.kind == kKindV && i >= 4 && queued && bench.items[i - 1].ready_cycle <= bench.items[i - 2].done_cycle) {
+      const uint64_t pair = item.done_cycle - bench.items[i - 2].done_cycle;
+      pair_worst = std::max(pair_worst, pair);
+    }
+    total += service;
+    previous_done = item.done_cycle;
+  }
+  if (ok) {
+    const double per_item = queued_items ? double(queued_total) / queued_items : 0.0;
+    std::printf("timed stream: %zu items, %llu queued, %.1f cycles per queued item (reads %d, budget %llu), "
+                "worst K and V pair %llu cycles (budget %llu)\n",
+                timed_items, (unsigned long long)queued_items, per_item, kTileReads,
+                (unsigned long long)(kTileReads + kItemOverhead), (unsigned long long)pair_worst,
+                (unsigned long long)kTileBudget);
+    if (queued_items < timed_items / 2) bench.fail("too few queued items to measure the service time");
+    if (per_item > kTileReads + kItemOverhead) bench.fail("queued item service above its budget");
+    if (pair_worst > kTileBudget) bench.fail("K and V pair service above 1,024 cycles");
+    ok = bench.failures == 0;
+  }
+
+  // Q halves and mixed kinds under backpressure, checked for data only
+  if (ok) {
+    bench.read_ready = 70;
+    bench.write_ready = 60;
+    bench.dec_ready = 50;
+    bench.land_rate = 60;
+    const size_t first = bench.items.size();
+    for (int i = 0; i < 16; ++i) {
+      const Shape& shape = shapes[(i * 5) % shapes.size()];
+      const int q_slot = kFirstQSlot + (i / 2) % 4;
+      Item q = make_item(kKindQ, shape.d128, shape.group, shape.rows, shape.upper, q_slot, i & 3);
+      q.dest_upper = (i & 1) != 0;
+      bench.items.push_back(q);
+      if (i % 3 == 2) {
+        bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, i & 3));
+        kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      }
+      if (i % 4 == 1) {
+        bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, i & 3));
+      }
+    }
+    ok = bench.run(4'000'000);
+    std::printf("backpressure stream: %zu items\n", bench.items.size() - first);
+  }
+
+  bench.top->final();
+  if (ok && bench.failures == 0) {
+    std::printf("PASS\n");
+    return 0;
+  }
+  std::printf("FAILED (%d errors)\n", bench.failures);
+  return 1;
+}

@@ -1,0 +1,46 @@
+KVQ_UNIT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+KVQ_ROOT := $(abspath $(KVQ_UNIT_DIR)/../../..)
+BUILD ?= $(KVQ_ROOT)/build
+KVQ_BUILD := $(abspath $(BUILD))/kvq
+
+KVQ_RTL := \
+	$(KVQ_ROOT)/rtl/cit_pkg.sv \
+	$(KVQ_ROOT)/rtl/cit_fp_pkg.sv \
+	$(KVQ_ROOT)/rtl/cit_tables_pkg.sv \
+	$(KVQ_ROOT)/rtl/cit_fp32_mul.sv \
+	$(KVQ_ROOT)/rtl/cit_fp32_add.sv \
+	$(KVQ_ROOT)/rtl/cit_recip.sv \
+	$(KVQ_ROOT)/rtl/cit_ram_1r1w.sv \
+	$(KVQ_ROOT)/rtl/cit_fifo.sv \
+	$(wildcard $(KVQ_ROOT)/rtl/cit_kvq*.sv) \
+	$(KVQ_ROOT)/rtl/checkers/cit_hs_checker.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_fifo_checker.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv
+
+KVQ_CPP := \
+	$(KVQ_ROOT)/dv/unit/kvq/kvq_tb.cpp \
+	$(KVQ_ROOT)/dv/model/cit_numerics.cpp
+
+# The global buffer read latency is checked at the shipped value and one cycle above it.
+KVQ_LATENCIES := 4 5
+KVQ_SIMS := $(foreach latency,$(KVQ_LATENCIES),$(KVQ_BUILD)/obj_$(latency)/Vcit_kvq)
+KVQ_VERILATOR = verilator --cc --exe --build -j 2 --assert \
+	  --x-assign unique --x-initial unique \
+	  -CFLAGS -O2 -CFLAGS -I$(KVQ_ROOT)/dv/model -CFLAGS -std=c++17 -Wno-fatal \
+	  --top-module cit_kvq
+
+.PHONY: test-kvq
+UNIT_TESTS += test-kvq
+
+$(KVQ_BUILD)/obj_%/Vcit_kvq: $(KVQ_RTL) $(KVQ_CPP) $(KVQ_ROOT)/dv/model/cit_numerics.h
+	mkdir -p $(KVQ_BUILD)
+	$(KVQ_VERILATOR) -GREAD_LATENCY=$* -CFLAGS -DKVQ_READ_LATENCY=$* -Mdir $(KVQ_BUILD)/obj_$* \
+	  $(KVQ_RTL) $(KVQ_CPP) > $(KVQ_BUILD)/build_$*.log 2>&1 \
+	  || (cat $(KVQ_BUILD)/build_$*.log; exit 1)
+
+test-kvq: $(KVQ_SIMS)
+	for latency in $(KVQ_LATENCIES); do \
+	  $(KVQ_BUILD)/obj_$$latency/Vcit_kvq +verilator+rand+reset+2 +verilator+seed+3 \
+	    | tee $(KVQ_BUILD)/test_$$latency.log; \
+	  grep -q '^PASS' $(KVQ_BUILD)/test_$$latency.log || exit 1; \
+	done
