@@ -4,6 +4,7 @@ rtl/cit_tables_pkg.sv
 rtl/cit_dma_pkg.sv
 rtl/cit_sas_pkg.sv
 rtl/cit_stmu_pkg.sv
+rtl/cit_kvq_pkg.sv
 rtl/cit_cmd.sv
 rtl/cit_cmd_regs.sv
 rtl/cit_cmd_ring.sv
@@ -27,12 +28,17 @@ rtl/cit_gbuf_xbar.sv
 rtl/cit_kvq.sv
 rtl/cit_kvq_land.sv
 rtl/cit_kvq_lane.sv
+rtl/cit_kvq_match.sv
 rtl/cit_kvq_pack.sv
+rtl/cit_kvq_quant.sv
+rtl/cit_kvq_read.sv
 rtl/cit_kvq_rowmax.sv
 rtl/cit_kvq_scale.sv
 rtl/cit_kvq_turn.sv
 rtl/cit_kvq_vscale.sv
 rtl/cit_kvq_wordq.sv
+rtl/cit_kvq_work.sv
+rtl/cit_kvq_write.sv
 rtl/cit_post.sv
 rtl/cit_post_out.sv
 rtl/cit_post_quant.sv

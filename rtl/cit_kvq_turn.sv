@@ -14,9 +14,10 @@ module cit_kvq_turn
     input logic in_last,
     input gbuf_addr_t in_dest,
     input logic [SEQ_W-1:0] in_seq,
-    // Scale words
+    input logic in_bank,  // scale store of the item
+    // Scale words, entry {store, word}
     output logic scale_read,
-    output logic [3:0] scale_address,
+    output logic [4:0] scale_address,
     input gbuf_word_t scale_data,
     // Write stream
     output logic out_valid,
@@ -24,8 +25,8 @@ module cit_kvq_turn
     output logic out_last,
     output logic [SEQ_W-1:0] out_seq,
     input logic out_ready,
-    output logic draining,
-    output logic scale_released  // scale words read, the scale RAM may be rewritten
+    output logic drain_done,  // last bank read of the item
+    output logic scale_released  // scale words read, the scale store may be rewritten
 );
 
   localparam int unsigned BANKS = 16;
@@ -88,6 +89,7 @@ module cit_kvq_turn
   logic [DRAIN_W-1:0] drain_step_q;
   gbuf_addr_t drain_dest_q;
   logic [SEQ_W-1:0] drain_seq_q;
+  logic drain_bank_q;
   logic drain_issue;
   logic drain_issue_lane;
   logic [6:0] lane_step;
@@ -105,8 +107,8 @@ module cit_kvq_turn
   // Scale words go first so the next V item can start its scales early.
   assign drain_issue_lane = drain_step_q >= DRAIN_W'(SCALE_WORDS);
   assign lane_step = 7'(drain_step_q - DRAIN_W'(SCALE_WORDS));
-  assign draining = drain_active_q;
-  assign scale_released = scale_read && (scale_address == 4'(SCALE_WORDS - 1));
+  assign drain_done = drain_issue && (drain_step_q == DRAIN_W'(DRAIN_STEPS - 1));
+  assign scale_released = scale_read && (scale_address[3:0] == 4'(SCALE_WORDS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,12 +116,14 @@ module cit_kvq_turn
       drain_step_q   <= '0;
       drain_dest_q   <= '0;
       drain_seq_q    <= '0;
+      drain_bank_q   <= 1'b0;
     end else begin
       if (in_valid && in_last) begin
         drain_active_q <= 1'b1;
         drain_step_q   <= '0;
         drain_dest_q   <= in_dest;
         drain_seq_q    <= in_seq;
+        drain_bank_q   <= in_bank;
       end else if (drain_issue) begin
         drain_step_q <= drain_step_q + 1'b1;
         if (drain_step_q == DRAIN_W'(DRAIN_STEPS - 1)) begin
@@ -164,7 +168,7 @@ module cit_kvq_turn
   end
 
   assign scale_read    = drain_issue && !drain_issue_lane;
-  assign scale_address = drain_step_q[3:0];
+  assign scale_address = {drain_bank_q, drain_step_q[3:0]};
 
   // LANE WORD
   logic [3:0] fetch_rotate;

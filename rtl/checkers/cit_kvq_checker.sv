@@ -1,7 +1,10 @@
 // Bound assertions for the quantizer.
 module cit_kvq_checker
   import cit_pkg::*;
-(
+#(
+    parameter int unsigned READ_LATENCY = GBUF_RD_LATENCY,
+    parameter int unsigned DATA_DEPTH   = 48
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               stmu_kvq_work_valid,
@@ -24,11 +27,11 @@ module cit_kvq_checker
     input slot_ref_t                          kvq_gbuf_dec,
     input logic                               gbuf_kvq_dec_ready,
     // Internal
-    input logic                               main_valid_q,
-    input kvq_work_t                          main_work_q,
+    input logic                               main_valid,
+    input kvq_work_t                          main_work,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                               read_first,
-    input logic         [GBUF_RD_LATENCY-1:0] return_valid_q,
+    input logic                               main_read_first,
+    input logic         [   READ_LATENCY-1:0] return_valid_q,
     input logic                               data_push,
     input logic                               scale_push_valid,
     input logic                               scale_push_ready,
@@ -37,9 +40,17 @@ module cit_kvq_checker
     input logic                               scale_pending_q,
     input logic                               pack_push,
     input logic                               inverse_read,
-    input logic                               prep_done,
-    input logic                               u_dec_fifo_push_valid,
-    input logic         [                6:0] u_data_queue_stored,
+    input logic         [                4:0] inverse_address,
+    input logic                               inverse_write,
+    input logic         [                4:0] inverse_write_address,
+    input logic                               prep_start,
+    input logic                               prep_start_bank,
+    input logic         [                1:0] bank_busy,
+    input logic                               bank_release_valid,
+    input logic                               bank_release,
+    input logic         [                1:0] v_turn_count,
+    input logic                               dec_push_valid,
+    input logic         [                7:0] data_stored,
     input logic                               dec_push_ready,
     // Abort drain
     input logic         [   NUM_JOB_TAGS-1:0] cmd_unit_drain,
@@ -50,7 +61,6 @@ module cit_kvq_checker
 );
 
   localparam int unsigned STAGE_SEL_W = $clog2(NUM_STAGE_SLOTS);
-  localparam int unsigned DATA_DEPTH = 48;
 
   // disable iff reads the asynchronous reset, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
@@ -105,8 +115,8 @@ module cit_kvq_checker
 
   assign land_staging = dma_kvq_land.addr < gbuf_addr_t'(Q_BASE);
   assign land_slot = STAGE_SEL_W'(dma_kvq_land.addr >> $clog2(STAGE_SLOT_WORDS));
-  assign read_slot = main_work_q.stage_slot[STAGE_SEL_W-1:0];
-  assign read_base = slot_base(main_work_q.stage_slot);
+  assign read_slot = main_work.stage_slot[STAGE_SEL_W-1:0];
+  assign read_base = slot_base(main_work.stage_slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,20 +136,20 @@ module cit_kvq_checker
   // STAGING READS
   a_read_after_landing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kvq_gbuf_rd_valid && read_first |-> landed_q[read_slot] >= 11'(main_work_q.stage_beats))
+      kvq_gbuf_rd_valid && main_read_first |-> landed_q[read_slot] >= 11'(main_work.stage_beats))
   else $error("staging read before its beats landed");
 
   a_read_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kvq_gbuf_rd_valid |-> main_valid_q &&
-      (main_work_q.stage_slot < slot_id_t'(NUM_STAGE_SLOTS)) &&
+      kvq_gbuf_rd_valid |-> main_valid &&
+      (main_work.stage_slot < slot_id_t'(NUM_STAGE_SLOTS)) &&
       (kvq_gbuf_rd_req.addr >= read_base) &&
       (kvq_gbuf_rd_req.addr < read_base + gbuf_addr_t'(STAGE_SLOT_WORDS)))
   else $error("staging read outside the work's slot");
 
   a_return_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gbuf_kvq_rdata_valid == return_valid_q[GBUF_RD_LATENCY-1])
+      gbuf_kvq_rdata_valid == return_valid_q[READ_LATENCY-1])
   else $error("read data valid does not match the request pipeline");
 
   a_write_not_staging :
@@ -150,7 +160,7 @@ module cit_kvq_checker
   // QUEUES NEVER OVERFLOW
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_push |-> u_data_queue_stored < 7'(DATA_DEPTH))
+      data_push |-> data_stored < 8'(DATA_DEPTH))
   else $error("input queue overflow");
 
   a_scale_room :
@@ -162,16 +172,31 @@ module cit_kvq_checker
   else $error("write FIFO overflow");
 
   a_dec_room :
-  assert property (@(posedge clk) disable iff (!rst_n) u_dec_fifo_push_valid |-> dec_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) dec_push_valid |-> dec_push_ready)
   else $error("release FIFO overflow");
 
   a_scale_word_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(scale_pending_q && pack_push))
   else $error("scale word and data word pushed together");
 
+  // V SCALE STORES
   a_inverse_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) !(inverse_read && prep_done))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(inverse_read && inverse_write && (inverse_address == inverse_write_address)))
   else $error("V inverse read while still being written");
+
+  a_store_free_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_start |-> !bank_busy[prep_start_bank])
+  else $error("V scales started in a store that is held");
+
+  a_store_held_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_release_valid |-> bank_busy[bank_release])
+  else $error("V scale store released twice");
+
+  a_one_v_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) v_turn_count <= 2'd1)
+  else $error("two V items between their first read and the end of the corner turn");
 
   // ONE DONE PER WORK, IN ORDER
   // Work of a tag that has been drained may end without a done.
@@ -276,15 +301,26 @@ module cit_kvq_checker
 
 endmodule
 
-bind cit_kvq cit_kvq_checker u_kvq_checker (
-    .u_dec_fifo_push_valid(dec_push_valid),
-    .write_tag(write_item.tag),
-    .write_held(hold_q),
-    .dec_tag(dec_head.tag),
-    .u_data_queue_stored(7'(u_data_queue.stored_q)),
-    .write_push_valid(u_pack.write_push_valid),
-    .write_push_ready(u_pack.write_push_ready),
-    .scale_pending_q(u_pack.scale_pending_q),
-    .pack_push(u_pack.pack_push),
+bind cit_kvq cit_kvq_checker #(
+    .READ_LATENCY(READ_LATENCY),
+    .DATA_DEPTH  (DATA_DEPTH)
+) u_kvq_checker (
+    .return_valid_q(u_read.return_valid_q),
+    .scale_push_valid(u_match.scale_push_valid),
+    .scale_push_ready(u_match.scale_push_ready),
+    .write_push_valid(u_quant.u_pack.write_push_valid),
+    .write_push_ready(u_quant.u_pack.write_push_ready),
+    .scale_pending_q(u_quant.u_pack.scale_pending_q),
+    .pack_push(u_quant.u_pack.pack_push),
+    .inverse_write(u_vscale.inverse_write),
+    .inverse_write_address(u_vscale.inverse_write_address),
+    .bank_busy(u_work.bank_busy_q),
+    .v_turn_count(u_read.v_turn_count_q),
+    .dec_push_valid(u_work.dec_push_valid),
+    .dec_push_ready(u_work.dec_push_ready),
+    .data_stored(8'(u_match.u_data_queue.stored_q)),
+    .write_tag(u_write.write_item.tag),
+    .write_held(u_write.hold_q),
+    .dec_tag(u_work.dec_head.tag),
     .*
 );

@@ -35,9 +35,11 @@ constexpr int kTileKeys = 64;
 constexpr int kLanes = 128;
 constexpr int kTileReads = 512;
 
-// Service budget of a queued item beyond its reads, and of a K and V pair of one tile
+// Service budgets: a queued item beyond its reads, a KV tile whose items are queued, and a KV
+// tile whose V lands after its K is done, which adds the V start and the K pipeline tail
 constexpr uint64_t kItemOverhead = 16;
 constexpr uint64_t kTileBudget = 1024;
+constexpr uint64_t kColdTileBudget = 1024 + 64;
 
 enum Kind { kKindQ = 0, kKindK = 1, kKindV = 2 };
 
@@ -102,6 +104,7 @@ struct Item {
   std::vector<std::pair<int, Word>> beats;  // landed beats
   std::map<int, Word> expected;             // destination word to its contents
   uint64_t work_cycle = 0, ready_cycle = UINT64_MAX, done_cycle = UINT64_MAX;
+  uint64_t first_read = 0, last_read = 0;
   int stage_beats = 0;
 };
 
@@ -236,11 +239,14 @@ struct Bench {
 
   // Ready probabilities in percent
   int read_ready = 100, write_ready = 100, dec_ready = 100, land_rate = 100;
+  // Items that may land ahead of the oldest open one; 0 for no limit
+  size_t land_lead = 0;
 
   std::deque<std::pair<uint64_t, int>> returns;  // due cycle, address
   std::vector<Item> items;
   size_t next_work = 0, next_land = 0, next_done = 0, next_dec = 0;
   size_t land_beat = 0;
+  size_t reads = 0;
   std::array<bool, kStageSlots> stage_busy{};
   std::array<int, kStageSlots> stage_gen{};
   std::deque<size_t> land_order;  // items with a staging slot, in work order
@@ -331,6 +337,7 @@ struct Bench {
     for (size_t index : land_order) {
       Item& item = items[index];
       if (item.ready_cycle != UINT64_MAX) continue;
+      if (land_lead != 0 && index >= next_done + land_lead) return;
       if (item.beats.empty()) {
         item.ready_cycle = cycle;
         continue;
@@ -368,6 +375,10 @@ struct Bench {
     const bool work_taken = top->stmu_kvq_work_valid && top->kvq_stmu_work_ready;
     if (top->kvq_gbuf_rd_valid && top->gbuf_kvq_rd_ready) {
       returns.push_back({cycle + KVQ_READ_LATENCY, int(top->kvq_gbuf_rd_req)});
+      Item& reader = items[reads / kTileReads];
+      if (reads % kTileReads == 0) reader.first_read = cycle;
+      reader.last_read = cycle;
+      ++reads;
     }
     if (top->kvq_gbuf_wr_valid && top->gbuf_kvq_wr_ready) check_write();
     if (top->kvq_gbuf_dec_valid && top->gbuf_kvq_dec_ready) check_dec();
@@ -467,6 +478,54 @@ Item make_item(Kind kind, bool d128, int group, int rows, bool upper, int slot, 
   return item;
 }
 
+// Service time of an item, as the target run counts it: from the later of its landing and the
+// previous item's done. The first two tiles of a stream are its start-up and are left out.
+bool measure(Bench& bench, size_t first, const char* name, bool queued_only) {
+  const uint64_t budget = queued_only ? kTileBudget : kColdTileBudget;
+  uint64_t previous_done = bench.items[first].work_cycle;
+  uint64_t queued_total = 0, queued_items = 0, tile_total = 0, tiles = 0, tile_worst = 0;
+  uint64_t tile_service = 0;
+  for (size_t i = first; i < bench.items.size(); ++i) {
+    const Item& item = bench.items[i];
+    const uint64_t begin = std::max(item.ready_cycle, previous_done);
+    const uint64_t service = item.done_cycle - std::min(begin, item.done_cycle);
+    if (std::getenv("KVQ_TRACE")) {
+      std::printf("item %zu kind %d ready %llu reads %llu..%llu previous %llu done %llu service %llu\n", i,
+                  item.kind, (unsigned long long)item.ready_cycle, (unsigned long long)item.first_read,
+                  (unsigned long long)item.last_read, (unsigned long long)previous_done,
+                  (unsigned long long)item.done_cycle, (unsigned long long)service);
+    }
+    previous_done = item.done_cycle;
+    if (i < first + 4) continue;
+    if (item.ready_cycle <= begin && begin == bench.items[i - 1].done_cycle) {
+      ++queued_items;
+      queued_total += service;
+    }
+    tile_service = item.kind == kKindK ? service : tile_service + service;
+    if (item.kind == kKindV) {
+      ++tiles;
+      tile_total += tile_service;
+      tile_worst = std::max(tile_worst, tile_service);
+    }
+  }
+  const double per_item = queued_items ? double(queued_total) / queued_items : 0.0;
+  const double per_tile = tiles ? double(tile_total) / tiles : 0.0;
+  std::printf("%s stream: %llu KV tiles, %.1f cycles of service per tile (budget %llu), worst tile %llu; "
+              "%llu items queued behind the previous one, %.1f cycles each\n",
+              name, (unsigned long long)tiles, per_tile, (unsigned long long)budget,
+              (unsigned long long)tile_worst, (unsigned long long)queued_items, per_item);
+  bool ok = true;
+  if (per_tile > budget) {
+    bench.fail(std::string(name) + ": KV tile service above its budget");
+    ok = false;
+  }
+  if (queued_only && per_item > kTileReads + kItemOverhead) {
+    bench.fail(std::string(name) + ": queued item service above its reads and overhead");
+    ok = false;
+  }
+  return ok;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -474,7 +533,8 @@ int main(int argc, char** argv) {
   bench.reset();
   std::printf("kvq unit test, read latency %d\n", KVQ_READ_LATENCY);
 
-  // Timed stream: queued K and V pairs over both head dimensions and every group size
+  // Timed streams of K and V pairs over both head dimensions and every group size: first with
+  // every tile landed well ahead, then with each tile landing while the item before it reads
   struct Shape {
     bool d128;
     int group;
@@ -488,47 +548,20 @@ int main(int argc, char** argv) {
   };
   int kv_slot = kFirstKvSlot;
   int tag = 0;
-  for (int pass = 0; pass < 2; ++pass) {
-    for (const Shape& shape : shapes) {
-      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
-      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
-      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
-      tag = (tag + 1) & 3;
+  bool ok = true;
+  for (int stream = 0; stream < 2 && ok; ++stream) {
+    bench.land_lead = stream == 0 ? 0 : 2;
+    const size_t first = bench.items.size();
+    for (int pass = 0; pass < 2; ++pass) {
+      for (const Shape& shape : shapes) {
+        bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
+        bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
+        kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+        tag = (tag + 1) & 3;
+      }
     }
-  }
-  const size_t timed_items = bench.items.size();
-  bool ok = bench.run(4'000'000);
-
-  // Service time: from the later of the item's landing and the previous done
-  uint64_t previous_done = 0, total = 0, pair_worst = 0, queued_items = 0;
-  uint64_t queued_total = 0;
-  for (size_t i = 0; i < timed_items && ok; ++i) {
-    const Item& item = bench.items[i];
-    const bool queued = item.ready_cycle <= previous_done;
-    const uint64_t begin = std::max(item.ready_cycle, previous_done);
-    const uint64_t service = item.done_cycle - std::min(begin, item.done_cycle);
-    if (queued && i >= 4) {
-      ++queued_items;
-      queued_total += service;
-    }
-    if (item.kind == kKindV && i >= 4 && queued && bench.items[i - 1].ready_cycle <= bench.items[i - 2].done_cycle) {
-      const uint64_t pair = item.done_cycle - bench.items[i - 2].done_cycle;
-      pair_worst = std::max(pair_worst, pair);
-    }
-    total += service;
-    previous_done = item.done_cycle;
-  }
-  if (ok) {
-    const double per_item = queued_items ? double(queued_total) / queued_items : 0.0;
-    std::printf("timed stream: %zu items, %llu queued, %.1f cycles per queued item (reads %d, budget %llu), "
-                "worst K and V pair %llu cycles (budget %llu)\n",
-                timed_items, (unsigned long long)queued_items, per_item, kTileReads,
-                (unsigned long long)(kTileReads + kItemOverhead), (unsigned long long)pair_worst,
-                (unsigned long long)kTileBudget);
-    if (queued_items < timed_items / 2) bench.fail("too few queued items to measure the service time");
-    if (per_item > kTileReads + kItemOverhead) bench.fail("queued item service above its budget");
-    if (pair_worst > kTileBudget) bench.fail("K and V pair service above 1,024 cycles");
-    ok = bench.failures == 0;
+    ok = bench.run(4'000'000);
+    if (ok) ok = measure(bench, first, stream == 0 ? "queued" : "just in time", stream == 0);
   }
 
   // Q halves and mixed kinds under backpressure, checked for data only

@@ -12,7 +12,8 @@ KVQ_RTL := \
 	$(KVQ_ROOT)/rtl/cit_recip.sv \
 	$(KVQ_ROOT)/rtl/cit_ram_1r1w.sv \
 	$(KVQ_ROOT)/rtl/cit_fifo.sv \
-	$(wildcard $(KVQ_ROOT)/rtl/cit_kvq*.sv) \
+	$(KVQ_ROOT)/rtl/cit_kvq_pkg.sv \
+	$(filter-out %/cit_kvq_pkg.sv,$(wildcard $(KVQ_ROOT)/rtl/cit_kvq*.sv)) \
 	$(KVQ_ROOT)/rtl/checkers/cit_hs_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_fifo_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv
@@ -21,8 +22,8 @@ KVQ_CPP := \
 	$(KVQ_ROOT)/dv/unit/kvq/kvq_tb.cpp \
 	$(KVQ_ROOT)/dv/model/cit_numerics.cpp
 
-# The global buffer read latency is checked at the shipped value and one cycle above it.
-KVQ_LATENCIES := 4 5
+# The global buffer read latency is checked at the shipped value and the two above it.
+KVQ_LATENCIES := 4 5 6
 KVQ_SIMS := $(foreach latency,$(KVQ_LATENCIES),$(KVQ_BUILD)/obj_$(latency)/Vcit_kvq)
 KVQ_VERILATOR = verilator --cc --exe --build -j 2 --assert \
 	  --x-assign unique --x-initial unique \
