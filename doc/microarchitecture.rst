@@ -157,6 +157,79 @@ Once the tag is settled (see Abort drain), every slot still recorded for it
 is released with its generation, one per cycle at the lowest priority of the
 slot port, and its residency entries are emptied.
 
+Quantizer
+---------
+
+The quantizer (``cit_kvq``) reads each staging tile once, 512 words in row
+order, and writes the quantized tile and its scales to the Q or KV slot.
+Work items run in order. The next item takes over the read sequencer in the
+cycle of the last read of the one before it, so a queued item costs its 512
+reads and the write-out of one item runs under the reads of the next.
+
+=================== ==========================================================
+unit                contents
+=================== ==========================================================
+``cit_kvq_work``    work queue, landing snoop (``cit_kvq_land``), preparation
+                    stage, drops by job tag, staging release, drained flags
+``cit_kvq_vscale``  V scales and inverse scales, two scale stores
+``cit_kvq_read``    read sequencer, item table, read return and masking
+``cit_kvq_match``   row max-abs path (``cit_kvq_rowmax``), its scale queue and
+                    the input queue (``cit_kvq_wordq``)
+``cit_kvq_quant``   quantizer lanes (``cit_kvq_lane``), Q and K packing
+                    (``cit_kvq_pack``)
+``cit_kvq_write``   V corner turn (``cit_kvq_turn``), write arbiter, done
+=================== ==========================================================
+
+Q and K words wait in the input queue while the row max-abs path computes
+their group scale. The queue is sized from ``GBUF_RD_LATENCY``: the reads in
+flight, 19 cycles of the max-abs path, one group of 8 words and 17 words for
+V words read ahead of their scales (48 words at a latency of 4). The read
+credit counts the queue and the reads in flight, so the quantizer reads one
+word per cycle at any read latency from 4 to 6.
+
+V scales
+~~~~~~~~
+
+V scales come from the per-lane maxima gathered from the landing stream.
+A V item starts its scales in the preparation stage once its tile has landed
+and a scale store is free, normally while the item ahead of it is reading.
+Four scale pipelines take four lanes per step. Key group 0 of all eight
+blocks goes first (32 steps), then key group 1 (32 steps, left out when
+``kw = 64``). A finished step fills a quarter of an inverse entry (the 16
+lanes of one block and key group) and half of a scale word. The two key
+groups of a scale word are kept in separate RAMs and joined when the word is
+read, so no RAM needs a write mask.
+
+We keep two scale stores, so one item can prepare while the other is
+quantized. A store is held from the start of its item's scales until the
+corner turn has read the item's scale words. The V item moves on to the read
+sequencer as soon as its scales have started. Each store counts the inverse
+entries written, and a V word leaves the input queue only when the entry of
+its block and key group is counted. So a V item whose tile lands late starts
+reading at once, and only its first words wait, in the input queue, for the
+first steps.
+
+Write-out
+~~~~~~~~~
+
+Q and K rows are packed and written as they are quantized. The corner turn
+holds one V item and drains it after its last row: 16 scale words, then 128
+lane words. Writes alternate between the packed queue and the corner turn,
+and the last write of an item waits until every earlier item is done, so done
+messages leave in work order. A V item starts reading only once the V item
+before it has left the corner turn. A stream puts a K or Q item between two V
+items, so this never stalls it.
+
+The quantizer unit test (``make test-kvq``) checks the output against the
+model's group quantization and fails on these service times, counted as in
+``perf_window``:
+
+* at most 528 cycles per queued item and 1,024 per KV tile, when every tile
+  has landed ahead;
+* at most 1,088 per KV tile when each tile lands while the item ahead reads,
+  because a V item that lands after its K is done adds its start and the K
+  item's pipeline tail.
+
 Core
 ----
 
@@ -286,6 +359,7 @@ While a tag is drained:
   to the DMA, and does not report a job end for it.
 * The quantizer drops queued work of the tag, finishes or abandons the item
   it runs without writing further, and decrements each dropped staging slot.
+  A dropped V item gives back its scale store.
 * The DMA drops the tag's queued reads, including the unissued rest of a 3D
   request, lets issued reads complete and discards their data (no landing
   write). Every write beat it has accepted from a core is issued and

@@ -6,35 +6,35 @@ module cit_kvq
 #(
     parameter int unsigned READ_LATENCY = GBUF_RD_LATENCY
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Work from the STMU
-    input  logic                          stmu_kvq_work_valid,
-    input  kvq_work_t                     stmu_kvq_work,
-    output logic                          kvq_stmu_work_ready,
-    output logic                          kvq_stmu_done_valid,
-    output kvq_done_t                     kvq_stmu_done,
+    input  logic                            stmu_kvq_work_valid,
+    input  kvq_work_t                       stmu_kvq_work,
+    output logic                            kvq_stmu_work_ready,
+    output logic                            kvq_stmu_done_valid,
+    output kvq_done_t                       kvq_stmu_done,
     // Landing snoop
-    input  logic                          dma_kvq_land_valid,
-    input  gbuf_wr_req_t                  dma_kvq_land,
+    input  logic                            dma_kvq_land_valid,
+    input  gbuf_wr_req_t                    dma_kvq_land,
     // Global buffer
-    output logic                          kvq_gbuf_rd_valid,
-    output gbuf_rd_req_t                  kvq_gbuf_rd_req,
-    input  logic                          gbuf_kvq_rd_ready,
-    input  logic                          gbuf_kvq_rdata_valid,
-    input  gbuf_word_t                    gbuf_kvq_rdata,
-    output logic                          kvq_gbuf_wr_valid,
-    output gbuf_wr_req_t                  kvq_gbuf_wr_req,
-    input  logic                          gbuf_kvq_wr_ready,
-    output logic                          kvq_gbuf_dec_valid,
-    output slot_ref_t                     kvq_gbuf_dec,
-    input  logic                          gbuf_kvq_dec_ready,
+    output logic                            kvq_gbuf_rd_valid,
+    output gbuf_rd_req_t                    kvq_gbuf_rd_req,
+    input  logic                            gbuf_kvq_rd_ready,
+    input  logic                            gbuf_kvq_rdata_valid,
+    input  gbuf_word_t                      gbuf_kvq_rdata,
+    output logic                            kvq_gbuf_wr_valid,
+    output gbuf_wr_req_t                    kvq_gbuf_wr_req,
+    input  logic                            gbuf_kvq_wr_ready,
+    output logic                            kvq_gbuf_dec_valid,
+    output slot_ref_t                       kvq_gbuf_dec,
+    input  logic                            gbuf_kvq_dec_ready,
     // Non-finite input seen
-    output logic                          kvq_cmd_nonfinite_valid,
-    output job_tag_t                      kvq_cmd_nonfinite_tag,
+    output logic                            kvq_cmd_nonfinite_valid,
+    output job_tag_t                        kvq_cmd_nonfinite_tag,
     // Abort drain by job tag
-    input  logic       [NUM_JOB_TAGS-1:0] cmd_unit_drain,
-    output logic       [NUM_JOB_TAGS-1:0] kvq_stmu_drained
+    input  logic         [NUM_JOB_TAGS-1:0] cmd_unit_drain,
+    output logic         [NUM_JOB_TAGS-1:0] kvq_stmu_drained
 );
 
   // SIZES

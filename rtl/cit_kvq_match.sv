@@ -7,25 +7,25 @@ module cit_kvq_match
     parameter  int unsigned SCALE_DEPTH  = 32,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 3)
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  kvq_item_table_t                                item_table,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  kvq_item_table_t                                        item_table,
     // Masked words
-    input  logic                                           data_push,
-    input  kvq_data_entry_t                                data_push_entry,
-    output logic            [DATA_COUNT_W-1:0]             data_count,
+    input  logic                                                   data_push,
+    input  kvq_data_entry_t                                        data_push_entry,
+    output logic             [DATA_COUNT_W-1:0]                    data_count,
     // V inverse entries ready per store, and their read port
-    input  logic            [ KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0] prepared,
-    output logic                                           inverse_read,
-    output logic            [             4:0]             inverse_address,
+    input  logic             [ KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0] prepared,
+    output logic                                                   inverse_read,
+    output logic             [             4:0]                    inverse_address,
     // Words leaving for the quantizer lanes
-    input  logic                                           quant_room,
-    output logic                                           word_valid,
-    output kvq_data_entry_t                                word,
-    output kvq_scale_entry_t                               word_scale,
-    output logic                                           word_group_last,
-    output logic                                           word_is_v,
-    output logic                                           word_is_k
+    input  logic                                                   quant_room,
+    output logic                                                   word_valid,
+    output kvq_data_entry_t                                        word,
+    output kvq_scale_entry_t                                       word_scale,
+    output logic                                                   word_group_last,
+    output logic                                                   word_is_v,
+    output logic                                                   word_is_k
 );
 
   localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 1);
@@ -101,8 +101,7 @@ module cit_kvq_match
   assign head_entry = {1'b0, !head_item.one_key_group && word.meta.row[5], word.meta.block};
   assign inverse_ready = prepared[head_item.v_bank] > KVQ_V_ENTRY_W'(head_entry);
 
-  assign word_valid = data_pop_valid && quant_room &&
-      (word_is_v ? inverse_ready : scale_pop_valid);
+  assign word_valid = data_pop_valid && quant_room && (word_is_v ? inverse_ready : scale_pop_valid);
   assign scale_pop_ready = word_valid && !word_is_v && word_group_last;
   assign inverse_read = word_valid && word_is_v;
   assign inverse_address = {head_item.v_bank, head_entry[3:0]};

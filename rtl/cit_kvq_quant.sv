@@ -4,31 +4,31 @@ module cit_kvq_quant
   import cit_fp_pkg::*;
   import cit_kvq_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  kvq_item_table_t                     item_table,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  kvq_item_table_t                             item_table,
     // Words from the input queue
-    output logic                                quant_room,
-    input  logic                                word_valid,
-    input  kvq_data_entry_t                     word,
-    input  kvq_scale_entry_t                    word_scale,
-    input  logic                                word_group_last,
-    input  logic                                word_is_v,
-    input  logic                                word_is_k,
-    input  fp32_t           [KVQ_BLOCK_LANES-1:0] inverse_data,
+    output logic                                        quant_room,
+    input  logic                                        word_valid,
+    input  kvq_data_entry_t                             word,
+    input  kvq_scale_entry_t                            word_scale,
+    input  logic                                        word_group_last,
+    input  logic                                        word_is_v,
+    input  logic                                        word_is_k,
+    input  fp32_t            [KVQ_BLOCK_LANES-1:0]      inverse_data,
     // Quantized V rows for the corner turn
-    output logic                                v_row_valid,
-    output logic            [              5:0] v_row,
-    output logic            [              2:0] v_block,
-    output logic            [KVQ_BLOCK_LANES-1:0][3:0] v_code,
-    output logic                                v_last,
-    output kvq_seq_t                            v_seq,
+    output logic                                        v_row_valid,
+    output logic             [                5:0]      v_row,
+    output logic             [                2:0]      v_block,
+    output logic             [KVQ_BLOCK_LANES-1:0][3:0] v_code,
+    output logic                                        v_last,
+    output kvq_seq_t                                    v_seq,
     // Packed Q and K writes
-    output logic                                pack_valid,
-    output gbuf_wr_req_t                        pack_req,
-    output logic                                pack_last,
-    output kvq_seq_t                            pack_seq,
-    input  logic                                pack_ready
+    output logic                                        pack_valid,
+    output gbuf_wr_req_t                                pack_req,
+    output logic                                        pack_last,
+    output kvq_seq_t                                    pack_seq,
+    input  logic                                        pack_ready
 );
 
   localparam int unsigned WRITE_DEPTH = 14;  // stays within the flop array limit
@@ -53,8 +53,7 @@ module cit_kvq_quant
     if (!rst_n) begin
       quant_inflight_q <= '0;
     end else begin
-      quant_inflight_q <= quant_inflight_q + INFLIGHT_W'(word_valid) -
-          INFLIGHT_W'(quant_out_valid);
+      quant_inflight_q <= quant_inflight_q + INFLIGHT_W'(word_valid) - INFLIGHT_W'(quant_out_valid);
     end
   end
 

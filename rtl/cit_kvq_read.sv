@@ -8,41 +8,41 @@ module cit_kvq_read
     parameter  int unsigned DATA_DEPTH   = 48,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 3)
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
     // Item from the preparation stage
-    input  logic                                                  prep_valid,
-    input  kvq_work_t                                             prep_work,
-    input  logic                                                  prep_bank,
-    output logic                                                  prep_take,
+    input  logic                                                        prep_valid,
+    input  kvq_work_t                                                   prep_work,
+    input  logic                                                        prep_bank,
+    output logic                                                        prep_take,
     input  logic            [NUM_STAGE_SLOTS-1:0][KVQ_BEAT_COUNT_W-1:0] landed_count,
     // Read state for drops and releases
-    output logic                                                  main_valid,
-    output kvq_work_t                                             main_work,
-    output logic                                                  main_bank,
-    output logic                                                  main_read_first,
-    output logic                                                  read_handshake,
-    input  logic                                                  main_drop,
-    input  logic                                                  dec_room,
+    output logic                                                        main_valid,
+    output kvq_work_t                                                   main_work,
+    output logic                                                        main_bank,
+    output logic                                                        main_read_first,
+    output logic                                                        read_handshake,
+    input  logic                                                        main_drop,
+    input  logic                                                        dec_room,
     // Issued items
-    output kvq_item_table_t                                       item_table,
-    output kvq_seq_t                                              issue_seq,
-    input  kvq_seq_t                                              done_seq,
-    input  logic                                                  turn_done,
+    output kvq_item_table_t                                             item_table,
+    output kvq_seq_t                                                    issue_seq,
+    input  kvq_seq_t                                                    done_seq,
+    input  logic                                                        turn_done,
     // Global buffer reads
-    output logic                                                  kvq_gbuf_rd_valid,
-    output gbuf_rd_req_t                                          kvq_gbuf_rd_req,
-    input  logic                                                  gbuf_kvq_rd_ready,
-    input  gbuf_word_t                                            gbuf_kvq_rdata,
+    output logic                                                        kvq_gbuf_rd_valid,
+    output gbuf_rd_req_t                                                kvq_gbuf_rd_req,
+    input  logic                                                        gbuf_kvq_rd_ready,
+    input  gbuf_word_t                                                  gbuf_kvq_rdata,
     // Masked words into the input queue
-    input  logic            [    DATA_COUNT_W-1:0]                data_count,
-    output logic                                                  data_push,
-    output kvq_data_entry_t                                       data_push_entry,
-    output logic                                                  item_dec_valid,
-    output kvq_dec_entry_t                                        item_dec,
+    input  logic            [   DATA_COUNT_W-1:0]                       data_count,
+    output logic                                                        data_push,
+    output kvq_data_entry_t                                             data_push_entry,
+    output logic                                                        item_dec_valid,
+    output kvq_dec_entry_t                                              item_dec,
     // Non-finite input seen
-    output logic                                                  kvq_cmd_nonfinite_valid,
-    output job_tag_t                                              kvq_cmd_nonfinite_tag
+    output logic                                                        kvq_cmd_nonfinite_valid,
+    output job_tag_t                                                    kvq_cmd_nonfinite_tag
 );
 
   localparam int unsigned READ_INDEX_W = $clog2(KVQ_TILE_WORDS);

@@ -4,28 +4,28 @@ module cit_kvq_vscale
   import cit_fp_pkg::*;
   import cit_kvq_pkg::*;
 (
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic                                                    start_valid,
-    input  logic          [KVQ_STAGE_SEL_W-1:0]                     start_slot,
-    input  logic          [                1:0]                     start_half_valid,
-    input  logic                                                    start_one_group,   // kw = 64
-    input  logic                                                    start_bank,
-    output logic                                                    busy,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      start_valid,
+    input  logic       [KVQ_STAGE_SEL_W-1:0]                          start_slot,
+    input  logic       [                1:0]                          start_half_valid,
+    input  logic                                                      start_one_group,   // kw = 64
+    input  logic                                                      start_bank,
+    output logic                                                      busy,
     // Inverse entries written so far, per store
-    output logic          [    KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0] prepared,
+    output logic       [    KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0]       prepared,
     // Landed maxima
-    output logic          [KVQ_STAGE_SEL_W-1:0]                     max_slot,
-    output logic          [                2:0]                     max_block,
-    input  logic          [                1:0][             15:0][14:0] max_pair,
+    output logic       [KVQ_STAGE_SEL_W-1:0]                          max_slot,
+    output logic       [                2:0]                          max_block,
+    input  logic       [                1:0][             15:0][14:0] max_pair,
     // Inverse scales, entry {store, key group, block}
-    input  logic                                                    inverse_read,
-    input  logic          [                4:0]                     inverse_address,
-    output fp32_t         [               15:0]                     inverse_data,
+    input  logic                                                      inverse_read,
+    input  logic       [                4:0]                          inverse_address,
+    output fp32_t      [               15:0]                          inverse_data,
     // Scale words, entry {store, word past V_SCALE_OFFSET}
-    input  logic                                                    scale_read,
-    input  logic          [                4:0]                     scale_address,
-    output gbuf_word_t                                              scale_data
+    input  logic                                                      scale_read,
+    input  logic       [                4:0]                          scale_address,
+    output gbuf_word_t                                                scale_data
 );
 
   localparam int unsigned STEP_LANES = 4;
@@ -204,7 +204,9 @@ module cit_kvq_vscale
   end
 
   assign inverse_write = result_any && (result_tag.step.quad == 2'(QUADS - 1));
-  assign inverse_write_address = {result_tag.bank, result_tag.step.key_group, result_tag.step.block};
+  assign inverse_write_address = {
+    result_tag.bank, result_tag.step.key_group, result_tag.step.block
+  };
   assign scale_write = result_any && result_tag.step.quad[0];
   assign scale_write_address = {result_tag.bank, result_tag.step.block, result_tag.step.quad[1]};
   assign scale_half_word = {result_scale, scale_collect_q};

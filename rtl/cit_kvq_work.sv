@@ -3,53 +3,53 @@ module cit_kvq_work
   import cit_pkg::*;
   import cit_kvq_pkg::*;
 (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
+    input  logic                                                              clk,
+    input  logic                                                              rst_n,
     // Work from the STMU
-    input  logic                                                     stmu_kvq_work_valid,
-    input  kvq_work_t                                                stmu_kvq_work,
-    output logic                                                     kvq_stmu_work_ready,
+    input  logic                                                              stmu_kvq_work_valid,
+    input  kvq_work_t                                                         stmu_kvq_work,
+    output logic                                                              kvq_stmu_work_ready,
     // Landing snoop
-    input  logic                                                     dma_kvq_land_valid,
-    input  gbuf_wr_req_t                                             dma_kvq_land,
-    output logic            [NUM_STAGE_SLOTS-1:0][KVQ_BEAT_COUNT_W-1:0] landed_count,
-    input  logic            [KVQ_STAGE_SEL_W-1:0]                    max_slot,
-    input  logic            [                2:0]                    max_block,
-    output logic            [                1:0][            15:0][14:0] max_pair,
+    input  logic                                                              dma_kvq_land_valid,
+    input  gbuf_wr_req_t                                                      dma_kvq_land,
+    output logic            [NUM_STAGE_SLOTS-1:0][KVQ_BEAT_COUNT_W-1:0]       landed_count,
+    input  logic            [KVQ_STAGE_SEL_W-1:0]                             max_slot,
+    input  logic            [                2:0]                             max_block,
+    output logic            [                1:0][                15:0][14:0] max_pair,
     // V scale preparation
-    output logic                                                     prep_start,
-    output logic                                                     prep_start_bank,
-    input  logic                                                     vscale_busy,
-    input  logic                                                     bank_release_valid,
-    input  logic                                                     bank_release,
+    output logic                                                              prep_start,
+    output logic                                                              prep_start_bank,
+    input  logic                                                              vscale_busy,
+    input  logic                                                              bank_release_valid,
+    input  logic                                                              bank_release,
     // Item waiting for the read sequencer
-    output logic                                                     prep_valid,
-    output kvq_work_t                                                prep_work,
-    output logic                                                     prep_bank,
-    input  logic                                                     prep_take,
+    output logic                                                              prep_valid,
+    output kvq_work_t                                                         prep_work,
+    output logic                                                              prep_bank,
+    input  logic                                                              prep_take,
     // Read sequencer state; drops read a few fields of the main item
-    input  logic                                                     main_valid,
+    input  logic                                                              main_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kvq_work_t                                                main_work,
+    input  kvq_work_t                                                         main_work,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                     main_bank,
-    input  logic                                                     main_read_first,
-    input  logic                                                     read_handshake,
-    output logic                                                     main_drop,
-    output logic                                                     dec_room,
+    input  logic                                                              main_bank,
+    input  logic                                                              main_read_first,
+    input  logic                                                              read_handshake,
+    output logic                                                              main_drop,
+    output logic                                                              dec_room,
     // Staging release of an item after its last word
-    input  logic                                                     item_dec_valid,
-    input  kvq_dec_entry_t                                           item_dec,
-    output logic                                                     kvq_gbuf_dec_valid,
-    output slot_ref_t                                                kvq_gbuf_dec,
-    input  logic                                                     gbuf_kvq_dec_ready,
+    input  logic                                                              item_dec_valid,
+    input  kvq_dec_entry_t                                                    item_dec,
+    output logic                                                              kvq_gbuf_dec_valid,
+    output slot_ref_t                                                         kvq_gbuf_dec,
+    input  logic                                                              gbuf_kvq_dec_ready,
     // Issued items
-    input  kvq_item_table_t                                          item_table,
-    input  kvq_seq_t                                                 issue_seq,
-    input  kvq_seq_t                                                 done_seq,
+    input  kvq_item_table_t                                                   item_table,
+    input  kvq_seq_t                                                          issue_seq,
+    input  kvq_seq_t                                                          done_seq,
     // Abort drain by job tag
-    input  logic            [   NUM_JOB_TAGS-1:0]                    cmd_unit_drain,
-    output logic            [   NUM_JOB_TAGS-1:0]                    kvq_stmu_drained
+    input  logic            [   NUM_JOB_TAGS-1:0]                             cmd_unit_drain,
+    output logic            [   NUM_JOB_TAGS-1:0]                             kvq_stmu_drained
 );
 
   localparam int unsigned WORK_DEPTH = 4;
@@ -236,9 +236,15 @@ module cit_kvq_work
 
   always_comb begin
     if (main_drop) begin
-      drop_entry = '{tag: main_work.tag, stage: '{slot: main_work.stage_slot, gen: main_work.stage_gen}};
+      drop_entry = '{
+          tag: main_work.tag,
+          stage: '{slot: main_work.stage_slot, gen: main_work.stage_gen}
+      };
     end else begin
-      drop_entry = '{tag: prep_work.tag, stage: '{slot: prep_work.stage_slot, gen: prep_work.stage_gen}};
+      drop_entry = '{
+          tag: prep_work.tag,
+          stage: '{slot: prep_work.stage_slot, gen: prep_work.stage_gen}
+      };
     end
   end
 
@@ -282,12 +288,12 @@ module cit_kvq_work
   // DRAINED FLAGS
   // Work of a tag is counted in the work queue, preparation, the issued items and the staging
   // decrements not yet taken by the global buffer.
-  logic [NUM_JOB_TAGS-1:0][WORK_COUNT_W-1:0] work_tag_count_q;
-  logic [NUM_JOB_TAGS-1:0][ DEC_COUNT_W-1:0] dec_tag_count_q;
-  logic [NUM_JOB_TAGS-1:0]                   item_busy;
-  logic                                      work_push;
-  logic                                      work_pop;
-  kvq_seq_t                                  items_open;
+  logic     [NUM_JOB_TAGS-1:0][WORK_COUNT_W-1:0] work_tag_count_q;
+  logic     [NUM_JOB_TAGS-1:0][ DEC_COUNT_W-1:0] dec_tag_count_q;
+  logic     [NUM_JOB_TAGS-1:0]                   item_busy;
+  logic                                          work_push;
+  logic                                          work_pop;
+  kvq_seq_t                                      items_open;
 
   assign work_push  = stmu_kvq_work_valid && kvq_stmu_work_ready;
   assign work_pop   = work_pop_valid && work_pop_ready;

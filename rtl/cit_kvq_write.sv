@@ -3,38 +3,38 @@ module cit_kvq_write
   import cit_pkg::*;
   import cit_kvq_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  kvq_item_table_t                                   item_table,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  kvq_item_table_t                            item_table,
     // Quantized V rows
-    input  logic                                              v_row_valid,
-    input  logic            [              5:0]               v_row,
-    input  logic            [              2:0]               v_block,
-    input  logic            [KVQ_BLOCK_LANES-1:0][3:0]        v_code,
-    input  logic                                              v_last,
-    input  kvq_seq_t                                          v_seq,
+    input  logic                                       v_row_valid,
+    input  logic            [                5:0]      v_row,
+    input  logic            [                2:0]      v_block,
+    input  logic            [KVQ_BLOCK_LANES-1:0][3:0] v_code,
+    input  logic                                       v_last,
+    input  kvq_seq_t                                   v_seq,
     // V scale words
-    output logic                                              scale_read,
-    output logic            [              4:0]               scale_address,
-    input  gbuf_word_t                                        scale_data,
-    output logic                                              bank_release_valid,
-    output logic                                              bank_release,
-    output logic                                              turn_done,
+    output logic                                       scale_read,
+    output logic            [                4:0]      scale_address,
+    input  gbuf_word_t                                 scale_data,
+    output logic                                       bank_release_valid,
+    output logic                                       bank_release,
+    output logic                                       turn_done,
     // Packed Q and K writes
-    input  logic                                              pack_valid,
-    input  gbuf_wr_req_t                                      pack_req,
-    input  logic                                              pack_last,
-    input  kvq_seq_t                                          pack_seq,
-    output logic                                              pack_ready,
+    input  logic                                       pack_valid,
+    input  gbuf_wr_req_t                               pack_req,
+    input  logic                                       pack_last,
+    input  kvq_seq_t                                   pack_seq,
+    output logic                                       pack_ready,
     // Global buffer writes
-    output logic                                              kvq_gbuf_wr_valid,
-    output gbuf_wr_req_t                                      kvq_gbuf_wr_req,
-    input  logic                                              gbuf_kvq_wr_ready,
+    output logic                                       kvq_gbuf_wr_valid,
+    output gbuf_wr_req_t                               kvq_gbuf_wr_req,
+    input  logic                                       gbuf_kvq_wr_ready,
     // Done messages
-    output logic                                              kvq_stmu_done_valid,
-    output kvq_done_t                                         kvq_stmu_done,
-    output kvq_seq_t                                          done_seq,
-    input  logic            [   NUM_JOB_TAGS-1:0]             cmd_unit_drain
+    output logic                                       kvq_stmu_done_valid,
+    output kvq_done_t                                  kvq_stmu_done,
+    output kvq_seq_t                                   done_seq,
+    input  logic            [   NUM_JOB_TAGS-1:0]      cmd_unit_drain
 );
 
   // V CORNER TURN
@@ -137,7 +137,11 @@ module cit_kvq_write
     end else begin
       kvq_stmu_done_valid <= done_handshake && !cmd_unit_drain[write_item.tag];
       if (done_handshake) begin
-        kvq_stmu_done <= '{tag: write_item.tag, kind: write_item.kind, dest_slot: write_item.dest_slot};
+        kvq_stmu_done <= '{
+            tag: write_item.tag,
+            kind: write_item.kind,
+            dest_slot: write_item.dest_slot
+        };
         done_seq <= done_seq + 1'b1;
       end
     end

@@ -5,59 +5,59 @@ module cit_kvq_checker
     parameter int unsigned READ_LATENCY = GBUF_RD_LATENCY,
     parameter int unsigned DATA_DEPTH   = 48
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               stmu_kvq_work_valid,
-    input kvq_work_t                          stmu_kvq_work,
-    input logic                               kvq_stmu_work_ready,
-    input logic                               kvq_stmu_done_valid,
-    input kvq_done_t                          kvq_stmu_done,
-    input logic                               dma_kvq_land_valid,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            stmu_kvq_work_valid,
+    input kvq_work_t                       stmu_kvq_work,
+    input logic                            kvq_stmu_work_ready,
+    input logic                            kvq_stmu_done_valid,
+    input kvq_done_t                       kvq_stmu_done,
+    input logic                            dma_kvq_land_valid,
     // Only the landing address and a few work fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input gbuf_wr_req_t                       dma_kvq_land,
-    input logic                               kvq_gbuf_rd_valid,
-    input gbuf_rd_req_t                       kvq_gbuf_rd_req,
-    input logic                               gbuf_kvq_rd_ready,
-    input logic                               gbuf_kvq_rdata_valid,
-    input logic                               kvq_gbuf_wr_valid,
-    input gbuf_wr_req_t                       kvq_gbuf_wr_req,
-    input logic                               gbuf_kvq_wr_ready,
-    input logic                               kvq_gbuf_dec_valid,
-    input slot_ref_t                          kvq_gbuf_dec,
-    input logic                               gbuf_kvq_dec_ready,
+    input gbuf_wr_req_t                    dma_kvq_land,
+    input logic                            kvq_gbuf_rd_valid,
+    input gbuf_rd_req_t                    kvq_gbuf_rd_req,
+    input logic                            gbuf_kvq_rd_ready,
+    input logic                            gbuf_kvq_rdata_valid,
+    input logic                            kvq_gbuf_wr_valid,
+    input gbuf_wr_req_t                    kvq_gbuf_wr_req,
+    input logic                            gbuf_kvq_wr_ready,
+    input logic                            kvq_gbuf_dec_valid,
+    input slot_ref_t                       kvq_gbuf_dec,
+    input logic                            gbuf_kvq_dec_ready,
     // Internal
-    input logic                               main_valid,
-    input kvq_work_t                          main_work,
+    input logic                            main_valid,
+    input kvq_work_t                       main_work,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                               main_read_first,
-    input logic         [   READ_LATENCY-1:0] return_valid_q,
-    input logic                               data_push,
-    input logic                               scale_push_valid,
-    input logic                               scale_push_ready,
-    input logic                               write_push_valid,
-    input logic                               write_push_ready,
-    input logic                               scale_pending_q,
-    input logic                               pack_push,
-    input logic                               inverse_read,
-    input logic         [                4:0] inverse_address,
-    input logic                               inverse_write,
-    input logic         [                4:0] inverse_write_address,
-    input logic                               prep_start,
-    input logic                               prep_start_bank,
-    input logic         [                1:0] bank_busy,
-    input logic                               bank_release_valid,
-    input logic                               bank_release,
-    input logic         [                1:0] v_turn_count,
-    input logic                               dec_push_valid,
-    input logic         [                7:0] data_stored,
-    input logic                               dec_push_ready,
+    input logic                            main_read_first,
+    input logic         [READ_LATENCY-1:0] return_valid_q,
+    input logic                            data_push,
+    input logic                            scale_push_valid,
+    input logic                            scale_push_ready,
+    input logic                            write_push_valid,
+    input logic                            write_push_ready,
+    input logic                            scale_pending_q,
+    input logic                            pack_push,
+    input logic                            inverse_read,
+    input logic         [             4:0] inverse_address,
+    input logic                            inverse_write,
+    input logic         [             4:0] inverse_write_address,
+    input logic                            prep_start,
+    input logic                            prep_start_bank,
+    input logic         [             1:0] bank_busy,
+    input logic                            bank_release_valid,
+    input logic                            bank_release,
+    input logic         [             1:0] v_turn_count,
+    input logic                            dec_push_valid,
+    input logic         [             7:0] data_stored,
+    input logic                            dec_push_ready,
     // Abort drain
-    input logic         [   NUM_JOB_TAGS-1:0] cmd_unit_drain,
-    input logic         [   NUM_JOB_TAGS-1:0] kvq_stmu_drained,
-    input job_tag_t                           write_tag,
-    input logic                               write_held,
-    input job_tag_t                           dec_tag
+    input logic         [NUM_JOB_TAGS-1:0] cmd_unit_drain,
+    input logic         [NUM_JOB_TAGS-1:0] kvq_stmu_drained,
+    input job_tag_t                        write_tag,
+    input logic                            write_held,
+    input job_tag_t                        dec_tag
 );
 
   localparam int unsigned STAGE_SEL_W = $clog2(NUM_STAGE_SLOTS);
@@ -159,8 +159,7 @@ module cit_kvq_checker
 
   // QUEUES NEVER OVERFLOW
   a_data_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      data_push |-> data_stored < 8'(DATA_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_stored < 8'(DATA_DEPTH))
   else $error("input queue overflow");
 
   a_scale_room :
@@ -233,8 +232,9 @@ module cit_kvq_checker
       expected_q.delete();
     end else begin
       if (kvq_stmu_done_valid) begin
-        while (expected_q.size() != 0 && droppable(expected_q[0].tag, expected_q[0].drains) &&
-               expected_q[0].done != kvq_stmu_done) begin
+        while (expected_q.size() != 0 && droppable(
+            expected_q[0].tag, expected_q[0].drains
+        ) && expected_q[0].done != kvq_stmu_done) begin
           void'(expected_q.pop_front());
         end
         a_done_expected :
@@ -248,15 +248,13 @@ module cit_kvq_checker
         end
       end
       if (stmu_kvq_work_valid && kvq_stmu_work_ready) begin
-        expected_q.push_back('{
-            drains: drains_q[stmu_kvq_work.tag],
-            tag: stmu_kvq_work.tag,
-            done: '{
-                tag: stmu_kvq_work.tag,
-                kind: stmu_kvq_work.kind,
-                dest_slot: stmu_kvq_work.dest_slot
-            }
-        });
+        expected_q.push_back('{drains: drains_q[stmu_kvq_work.tag], tag: stmu_kvq_work.tag,
+                             done: '{
+                                 tag: stmu_kvq_work.tag,
+                                 kind: stmu_kvq_work.kind,
+                                 dest_slot: stmu_kvq_work.dest_slot
+                             }
+                             });
       end
     end
   end

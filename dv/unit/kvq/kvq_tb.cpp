@@ -105,6 +105,8 @@ struct Item {
   std::map<int, Word> expected;             // destination word to its contents
   uint64_t work_cycle = 0, ready_cycle = UINT64_MAX, done_cycle = UINT64_MAX;
   uint64_t first_read = 0, last_read = 0;
+  // Abort drain: never sent, or sent before or during a drain of its tag, landing given up
+  bool skipped = false, droppable = false, abandoned = false;
   int stage_beats = 0;
 };
 
@@ -241,11 +243,16 @@ struct Bench {
   int read_ready = 100, write_ready = 100, dec_ready = 100, land_rate = 100;
   // Items that may land ahead of the oldest open one; 0 for no limit
   size_t land_lead = 0;
+  // Drains of one tag each, raised when the given number of items are done
+  std::deque<size_t> drain_points;
+  bool draining = false;
+  int drain_tag = 0;
+  uint64_t drain_cycle = 0, drained_cycles = 0;
 
   std::deque<std::pair<uint64_t, int>> returns;  // due cycle, address
   std::vector<Item> items;
   size_t next_work = 0, next_land = 0, next_done = 0, next_dec = 0;
-  size_t land_beat = 0;
+  size_t land_beat = 0, landing_item = 0;
   size_t reads = 0;
   std::array<bool, kStageSlots> stage_busy{};
   std::array<int, kStageSlots> stage_gen{};
@@ -308,6 +315,41 @@ struct Bench {
     }
   }
 
+  // The tile manager sends nothing of a draining tag, and the DMA gives up its unlanded beats.
+  void drive_drain() {
+    if (!draining && !drain_points.empty() && next_done >= drain_points.front() && next_done + 1 < next_work) {
+      drain_points.pop_front();
+      draining = true;
+      drain_tag = items[next_done + 1].tag;
+      drain_cycle = cycle;
+      drained_cycles = 0;
+      for (size_t i = next_done; i < next_work; ++i) items[i].droppable |= items[i].tag == drain_tag;
+    } else if (draining && cycle > drain_cycle + 40 && drained_cycles >= 2) {
+      draining = false;
+    }
+    top->cmd_unit_drain = draining ? uint8_t(1u << drain_tag) : 0;
+    for (size_t index : land_order) {
+      Item& item = items[index];
+      if (draining && item.tag == drain_tag && index < next_work && item.ready_cycle == UINT64_MAX) {
+        item.abandoned = true;
+      }
+    }
+    while (draining && next_work < items.size() && items[next_work].tag == drain_tag) {
+      Item& item = items[next_work];
+      item.skipped = true;
+      if (item.stage_slot >= 0) {
+        stage_busy[item.stage_slot] = false;
+        for (auto it = land_order.begin(); it != land_order.end(); ++it) {
+          if (*it == next_work) {
+            land_order.erase(it);
+            break;
+          }
+        }
+      }
+      ++next_work;
+    }
+  }
+
   void drive_work() {
     if (next_work < items.size() && items[next_work].stage_slot >= 0) {
       const Item& item = items[next_work];
@@ -336,8 +378,10 @@ struct Bench {
     // Beats land in work order, one item after the other
     for (size_t index : land_order) {
       Item& item = items[index];
-      if (item.ready_cycle != UINT64_MAX) continue;
-      if (land_lead != 0 && index >= next_done + land_lead) return;
+      if (item.ready_cycle != UINT64_MAX || item.abandoned) continue;
+      if (index >= next_work || (land_lead != 0 && index >= next_done + land_lead)) return;
+      if (land_beat != 0 && index != landing_item) land_beat = 0;
+      landing_item = index;
       if (item.beats.empty()) {
         item.ready_cycle = cycle;
         continue;
@@ -357,7 +401,9 @@ struct Bench {
 
   void step() {
     // Inputs of this cycle
+    while (next_done < next_work && items[next_done].skipped) ++next_done;
     schedule();
+    drive_drain();
     drive_work();
     drive_land();
     top->gbuf_kvq_rd_ready = chance(read_ready);
@@ -383,6 +429,7 @@ struct Bench {
     if (top->kvq_gbuf_wr_valid && top->gbuf_kvq_wr_ready) check_write();
     if (top->kvq_gbuf_dec_valid && top->gbuf_kvq_dec_ready) check_dec();
     if (top->kvq_stmu_done_valid) check_done();
+    drained_cycles = draining && ((top->kvq_stmu_drained >> drain_tag) & 1) ? drained_cycles + 1 : 0;
 
     top->clk = 1;
     top->eval();
@@ -420,17 +467,20 @@ struct Bench {
     if (found->second.empty()) pending_writes.erase(found);
   }
 
+  // A drop may release its slot ahead of the item before it, so decrements are matched by slot.
   void check_dec() {
     const int slot = int(get_bits(&top->kvq_gbuf_dec, 4, 6));
     const int gen = int(get_bits(&top->kvq_gbuf_dec, 0, 4));
-    if (dec_expected.empty()) {
-      fail("staging decrement without an item");
+    for (auto it = dec_expected.begin(); it != dec_expected.end(); ++it) {
+      const Item& item = items[*it];
+      if (item.stage_slot != slot) continue;
+      if (gen != item.stage_gen) fail("staging decrement with a stale generation");
+      if (it != dec_expected.begin() && !item.droppable) fail("staging decrement out of order");
+      stage_busy[item.stage_slot] = false;
+      dec_expected.erase(it);
       return;
     }
-    const Item& item = items[dec_expected.front()];
-    if (slot != item.stage_slot || gen != item.stage_gen) fail("staging decrement out of order");
-    dec_expected.pop_front();
-    stage_busy[item.stage_slot] = false;
+    fail("staging decrement without an item");
   }
 
   void check_done() {
@@ -438,6 +488,20 @@ struct Bench {
     if (next_done >= next_work) {
       fail("done without an item");
       return;
+    }
+    if (draining && ((done >> 8) & 3) == drain_tag) fail("done message of a draining tag");
+    // A drained item sends no done; its writes were made or dropped before the next done.
+    while (next_done + 1 < next_work && items[next_done].droppable &&
+           done != ((items[next_done].tag << 8) | (items[next_done].kind << 6) | items[next_done].dest_slot)) {
+      for (const auto& entry : items[next_done].expected) {
+        auto found = pending_writes.find(entry.first);
+        if (found != pending_writes.end() && found->second.front() == next_done) {
+          found->second.pop_front();
+          if (found->second.empty()) pending_writes.erase(found);
+        }
+      }
+      ++next_done;
+      while (next_done < next_work && items[next_done].skipped) ++next_done;
     }
     Item& item = items[next_done];
     const int expected = (item.tag << 8) | (item.kind << 6) | item.dest_slot;
@@ -458,7 +522,16 @@ struct Bench {
     const uint64_t end = cycle + limit;
     while (next_done < items.size() && cycle < end) step();
     for (int i = 0; i < 64; ++i) step();
-    if (next_done < items.size()) fail("items not done within the cycle limit");
+    if (next_done < items.size()) {
+      fail("items not done within the cycle limit");
+      for (size_t i = next_done; i < std::min(items.size(), next_done + 6); ++i) {
+        const Item& item = items[i];
+        std::printf("  item %zu kind %d tag %d slot %d sent %d skipped %d droppable %d abandoned %d ready %llu reads %llu\n",
+                    i, item.kind, item.tag, item.stage_slot, int(i < next_work), item.skipped, item.droppable,
+                    item.abandoned, (unsigned long long)item.ready_cycle, (unsigned long long)item.first_read);
+      }
+      std::printf("  drain %d tag %d decrements open %zu\n", draining, drain_tag, dec_expected.size());
+    }
     if (!pending_writes.empty()) fail(std::to_string(pending_writes.size()) + " expected words not written");
     if (!dec_expected.empty()) fail("staging decrements missing");
     return failures == 0;
@@ -566,6 +639,7 @@ int main(int argc, char** argv) {
 
   // Q halves and mixed kinds under backpressure, checked for data only
   if (ok) {
+    bench.land_lead = 0;
     bench.read_ready = 70;
     bench.write_ready = 60;
     bench.dec_ready = 50;
@@ -587,6 +661,38 @@ int main(int argc, char** argv) {
     }
     ok = bench.run(4'000'000);
     std::printf("backpressure stream: %zu items\n", bench.items.size() - first);
+  }
+
+  // Drains of one tag at a time, at different points of K and V pairs and Q halves
+  if (ok) {
+    bench.read_ready = 90;
+    bench.write_ready = 80;
+    bench.dec_ready = 70;
+    bench.land_rate = 90;
+    const size_t first = bench.items.size();
+    for (int i = 0; i < 14; ++i) {
+      const Shape& shape = shapes[(i * 7) % shapes.size()];
+      const int pair_tag = i & 3;
+      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, pair_tag));
+      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, pair_tag));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      if (i % 3 == 1) {
+        Item q = make_item(kKindQ, shape.d128, shape.group, shape.rows, shape.upper, kFirstQSlot + i % 4, pair_tag);
+        q.dest_upper = (i & 1) != 0;
+        bench.items.push_back(q);
+      }
+    }
+    bench.drain_points = {first + 2, first + 9, first + 15, first + 22};
+    ok = bench.run(4'000'000);
+    size_t dropped = 0;
+    for (size_t i = first; i < bench.items.size(); ++i) {
+      dropped += bench.items[i].skipped || (bench.items[i].droppable && bench.items[i].done_cycle == UINT64_MAX);
+    }
+    std::printf("drain stream: %zu items, %zu not sent or dropped\n", bench.items.size() - first, dropped);
+    if (ok && (dropped == 0 || !bench.drain_points.empty())) {
+      bench.fail("the drains dropped no item");
+      ok = false;
+    }
   }
 
   bench.top->final();
