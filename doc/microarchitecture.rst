@@ -217,8 +217,8 @@ holds one V item and drains it after its last row: 16 scale words, then 128
 lane words. Writes alternate between the packed queue and the corner turn,
 and the last write of an item waits until every earlier item is done, so done
 messages leave in work order. A V item starts reading only once the V item
-before it has left the corner turn. A stream puts a K or Q item between two V
-items, so this never stalls it.
+before it has left the corner turn. The tile manager sends the K item of a
+tile ahead of its V item, so this wait does not arise in a stream.
 
 The quantizer unit test (``make test-kvq``) checks the output against the
 model's group quantization and fails on these service times, counted as in
