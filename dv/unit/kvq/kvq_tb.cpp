@@ -1,0 +1,705 @@
+// Quantizer unit test: queued Q, K and V items against the model's group quantization, with service times.
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcit_kvq.h"
+#include "cit_numerics.h"
+#include "verilated.h"
+
+#ifndef KVQ_READ_LATENCY
+#define KVQ_READ_LATENCY 4
+#endif
+
+namespace {
+
+// GLOBAL BUFFER MAP (cit_pkg)
+constexpr int kWords = 16384;
+constexpr int kStageSlots = 4;
+constexpr int kStageSlotWords = 512;
+constexpr int kQBase = 2048;
+constexpr int kQSlotWords = 288;
+constexpr int kKvBase = kQBase + 4 * kQSlotWords;
+constexpr int kKvSlotWords = 416;
+constexpr int kFirstQSlot = 4;
+constexpr int kFirstKvSlot = 8;
+constexpr int kKvSlots = 31;
+constexpr int kTileKeys = 64;
+constexpr int kLanes = 128;
+constexpr int kTileReads = 512;
+
+// Service budgets: a queued item beyond its reads, a KV tile whose items are queued, and a KV
+// tile whose V lands after its K is done, which adds the V start and the K pipeline tail
+constexpr uint64_t kItemOverhead = 16;
+constexpr uint64_t kTileBudget = 1024;
+constexpr uint64_t kColdTileBudget = 1024 + 64;
+
+enum Kind { kKindQ = 0, kKindK = 1, kKindV = 2 };
+
+using Word = std::array<uint16_t, 16>;
+
+int slot_base(int slot) {
+  if (slot < kFirstQSlot) return slot * kStageSlotWords;
+  if (slot < kFirstKvSlot) return kQBase + (slot - kFirstQSlot) * kQSlotWords;
+  return kKvBase + (slot - kFirstKvSlot) * kKvSlotWords;
+}
+
+// PORT PACKING
+template <typename T>
+void put_bits(T& target, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      target[bit / 32] |= mask;
+    } else {
+      target[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& source, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    value |= uint64_t((source[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+template <typename T>
+void put_word(T& target, int lsb, const Word& word) {
+  for (int f = 0; f < 16; ++f) put_bits(target, lsb + 16 * f, 16, word[f]);
+}
+
+template <typename T>
+Word get_word(const T& source, int lsb) {
+  Word word;
+  for (int f = 0; f < 16; ++f) word[f] = uint16_t(get_bits(source, lsb + 16 * f, 16));
+  return word;
+}
+
+// ITEMS
+struct Item {
+  Kind kind = kKindK;
+  bool head_dim_128 = true;
+  int group = 128;  // 32, 64 or 128
+  int rows = 64;
+  bool upper_active = true;  // second head at d = 64
+  int tag = 0;
+  int dest_slot = kFirstKvSlot;
+  bool dest_upper = false;
+  bool queued_pair = false;  // V of a timed K and V pair
+  // Filled when scheduled
+  int stage_slot = -1;
+  int stage_gen = 0;
+  std::vector<std::pair<int, Word>> beats;  // landed beats
+  std::map<int, Word> expected;             // destination word to its contents
+  uint64_t work_cycle = 0, ready_cycle = UINT64_MAX, done_cycle = UINT64_MAX;
+  uint64_t first_read = 0, last_read = 0;
+  // Abort drain: never sent, or sent before or during a drain of its tag, landing given up
+  bool skipped = false, droppable = false, abandoned = false;
+  int stage_beats = 0;
+};
+
+bool lane_active(const Item& item, int lane) {
+  if (item.head_dim_128) return true;
+  return lane < 64 || item.upper_active;
+}
+
+void set_field(Word& word, int bit, int width, uint32_t value) {
+  for (int i = 0; i < width; ++i) {
+    const int b = bit + i;
+    const uint16_t mask = uint16_t(1u << (b % 16));
+    if ((value >> i) & 1) {
+      word[b / 16] |= mask;
+    } else {
+      word[b / 16] &= uint16_t(~mask);
+    }
+  }
+}
+
+// Random BF16 data with a spread of exponents, equal groups and the odd non-finite value
+uint16_t random_bf16(std::mt19937& rng, int style) {
+  std::uniform_int_distribution<int> pick(0, 999);
+  const int p = pick(rng);
+  if (style == 1) return 0x3F80;  // all equal
+  if (style == 2) return 0x0000;  // all zero
+  if (p < 3) return 0x7F80;       // infinity
+  if (p < 5) return 0xFFC1;       // NaN
+  if (p < 40) return uint16_t(rng() & 0x8000);
+  const uint16_t sign = uint16_t(rng() & 0x8000);
+  const int exponent = 100 + int(rng() % 40);
+  return uint16_t(sign | (exponent << 7) | (rng() & 0x7F));
+}
+
+// Builds the staging tile, its landing beats and the expected destination words.
+void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
+  std::vector<std::array<uint16_t, kLanes>> tile(kTileKeys);
+  const int style = int(rng() % 16);
+  for (int r = 0; r < kTileKeys; ++r) {
+    for (int l = 0; l < kLanes; ++l) tile[r][l] = random_bf16(rng, style == 0 ? 1 : (style == 1 ? 2 : 0));
+  }
+
+  // Staging contents: masked rows and lanes keep stale values and never land
+  const int base = slot_base(item.stage_slot);
+  item.beats.clear();
+  for (int r = 0; r < kTileKeys; ++r) {
+    for (int w = 0; w < 8; ++w) {
+      Word word;
+      for (int f = 0; f < 16; ++f) word[f] = tile[r][16 * w + f];
+      const bool lands = r < item.rows && lane_active(item, 16 * w);
+      if (lands) {
+        item.beats.push_back({base + 8 * r + w, word});
+      } else {
+        for (int f = 0; f < 16; ++f) word[f] = uint16_t(rng());
+        memory[base + 8 * r + w] = word;
+      }
+    }
+  }
+  item.stage_beats = int(item.beats.size());
+
+  // Expected words from the model
+  const cit::QuantFormat format =
+      item.kind == kKindQ ? cit::kQuantQ : (item.kind == kKindK ? cit::kQuantK : cit::kQuantV);
+  const int dest = slot_base(item.dest_slot);
+  item.expected.clear();
+  auto word_at = [&](int address) -> Word& {
+    auto found = item.expected.find(address);
+    if (found == item.expected.end()) found = item.expected.emplace(address, Word{}).first;
+    return found->second;
+  };
+
+  if (item.kind != kKindV) {
+    const int d = item.head_dim_128 ? 128 : 64;
+    const int width = std::min(item.group, d);
+    for (int r = 0; r < kTileKeys; ++r) {
+      const int row = item.kind == kKindQ ? r + (item.dest_upper ? 64 : 0) : r;
+      for (int g = 0; g < kLanes / width; ++g) {
+        uint16_t x[128];
+        uint8_t valid[128];
+        int32_t q[128];
+        for (int i = 0; i < width; ++i) {
+          const int l = g * width + i;
+          x[i] = tile[r][l];
+          valid[i] = r < item.rows && lane_active(item, l);
+        }
+        const uint16_t scale = cit::quantize_group_bf16(format, x, valid, width, q, nullptr);
+        for (int i = 0; i < width; ++i) {
+          const int l = g * width + i;
+          if (item.kind == kKindK) {
+            set_field(word_at(dest + 4 * row + l / 32), 8 * (l % 32), 8, uint32_t(q[i]) & 0xFF);
+          } else {
+            set_field(word_at(dest + 2 * row + l / 64), 4 * (l % 64), 4, uint32_t(q[i]) & 0xF);
+          }
+        }
+        const int scale_base = item.kind == kKindK ? 384 : 256;
+        set_field(word_at(dest + scale_base + row / 4), 16 * ((row % 4) * 4 + g), 16, scale);
+      }
+      // Fields of absent groups are 0
+      const int scale_base = item.kind == kKindK ? 384 : 256;
+      word_at(dest + scale_base + row / 4);
+    }
+  } else {
+    const int width = std::min(item.group, 64);
+    for (int l = 0; l < kLanes; ++l) {
+      Word& lane_word = word_at(dest + 256 + l);
+      for (int kg = 0; kg < kTileKeys / width; ++kg) {
+        uint16_t x[64];
+        uint8_t valid[64];
+        int32_t q[64];
+        for (int i = 0; i < width; ++i) {
+          const int k = kg * width + i;
+          x[i] = tile[k][l];
+          valid[i] = k < item.rows && lane_active(item, l);
+        }
+        const uint16_t scale = cit::quantize_group_bf16(format, x, valid, width, q, nullptr);
+        for (int i = 0; i < width; ++i) set_field(lane_word, 4 * (kg * width + i), 4, uint32_t(q[i]) & 0xF);
+        set_field(word_at(dest + 400 + l / 8), 16 * ((l % 8) * 2 + kg), 16, scale);
+      }
+      word_at(dest + 400 + l / 8);
+    }
+  }
+}
+
+// BENCH
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vcit_kvq> top;
+  std::mt19937 rng;
+  std::vector<Word> memory = std::vector<Word>(kWords);
+  uint64_t cycle = 0;
+  int failures = 0;
+
+  // Ready probabilities in percent
+  int read_ready = 100, write_ready = 100, dec_ready = 100, land_rate = 100;
+  // Items that may land ahead of the oldest open one; 0 for no limit
+  size_t land_lead = 0;
+  // Drains of one tag each, raised when the given number of items are done
+  std::deque<size_t> drain_points;
+  bool draining = false;
+  int drain_tag = 0;
+  uint64_t drain_cycle = 0, drained_cycles = 0;
+
+  std::deque<std::pair<uint64_t, int>> returns;  // due cycle, address
+  std::vector<Item> items;
+  size_t next_work = 0, next_land = 0, next_done = 0, next_dec = 0;
+  size_t land_beat = 0, landing_item = 0;
+  size_t reads = 0;
+  std::array<bool, kStageSlots> stage_busy{};
+  std::array<int, kStageSlots> stage_gen{};
+  std::deque<size_t> land_order;  // items with a staging slot, in work order
+  std::map<int, std::deque<size_t>> pending_writes;  // destination word to the items that owe it
+  std::deque<size_t> dec_expected;
+
+  Bench(int argc, char** argv, uint32_t seed) : context(new VerilatedContext), rng(seed) {
+    context->commandArgs(argc, argv);
+    top.reset(new Vcit_kvq(context.get()));
+  }
+
+  void fail(const std::string& message) {
+    if (failures < 20) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, message.c_str());
+    ++failures;
+  }
+
+  bool chance(int percent) { return int(rng() % 100) < percent; }
+
+  void reset() {
+    top->rst_n = 0;
+    top->clk = 0;
+    top->stmu_kvq_work_valid = 0;
+    top->dma_kvq_land_valid = 0;
+    top->gbuf_kvq_rd_ready = 0;
+    top->gbuf_kvq_rdata_valid = 0;
+    top->gbuf_kvq_wr_ready = 0;
+    top->gbuf_kvq_dec_ready = 0;
+    top->cmd_unit_drain = 0;
+    for (int i = 0; i < 4; ++i) {
+      top->eval();
+      top->clk = 1;
+      top->eval();
+      top->clk = 0;
+    }
+    top->rst_n = 1;
+    top->eval();
+  }
+
+  // Allocates staging slots in work order; the work goes out before its beats land.
+  void schedule() {
+    while (next_work < items.size() && land_order.size() < kStageSlots * 2) {
+      Item& item = items[next_work];
+      if (item.stage_slot >= 0) break;
+      int slot = -1;
+      for (int s = 0; s < kStageSlots; ++s) {
+        if (!stage_busy[s]) {
+          slot = s;
+          break;
+        }
+      }
+      if (slot < 0) break;
+      stage_busy[slot] = true;
+      stage_gen[slot] = (stage_gen[slot] + 1) & 0xF;
+      item.stage_slot = slot;
+      item.stage_gen = stage_gen[slot];
+      prepare(item, memory, rng);
+      land_order.push_back(next_work);
+      break;
+    }
+  }
+
+  // The tile manager sends nothing of a draining tag, and the DMA gives up its unlanded beats.
+  void drive_drain() {
+    if (!draining && !drain_points.empty() && next_done >= drain_points.front() && next_done + 1 < next_work) {
+      drain_points.pop_front();
+      draining = true;
+      drain_tag = items[next_done + 1].tag;
+      drain_cycle = cycle;
+      drained_cycles = 0;
+      for (size_t i = next_done; i < next_work; ++i) items[i].droppable |= items[i].tag == drain_tag;
+    } else if (draining && cycle > drain_cycle + 40 && drained_cycles >= 2) {
+      draining = false;
+    }
+    top->cmd_unit_drain = draining ? uint8_t(1u << drain_tag) : 0;
+    for (size_t index : land_order) {
+      Item& item = items[index];
+      if (draining && item.tag == drain_tag && index < next_work && item.ready_cycle == UINT64_MAX) {
+        item.abandoned = true;
+      }
+    }
+    while (draining && next_work < items.size() && items[next_work].tag == drain_tag) {
+      Item& item = items[next_work];
+      item.skipped = true;
+      if (item.stage_slot >= 0) {
+        stage_busy[item.stage_slot] = false;
+        for (auto it = land_order.begin(); it != land_order.end(); ++it) {
+          if (*it == next_work) {
+            land_order.erase(it);
+            break;
+          }
+        }
+      }
+      ++next_work;
+    }
+  }
+
+  void drive_work() {
+    if (next_work < items.size() && items[next_work].stage_slot >= 0) {
+      const Item& item = items[next_work];
+      top->stmu_kvq_work_valid = 1;
+      auto& w = top->stmu_kvq_work;
+      put_bits(w, 0, 1, item.dest_upper);
+      put_bits(w, 1, 6, item.dest_slot);
+      put_bits(w, 7, 2, item.head_dim_128 ? 3 : (item.upper_active ? 3 : 1));
+      const uint64_t rows_mask = item.rows >= 64 ? ~0ull : ((1ull << item.rows) - 1);
+      put_bits(w, 9, 64, rows_mask);
+      put_bits(w, 73, 10, item.stage_beats);
+      put_bits(w, 83, 4, item.stage_gen);
+      put_bits(w, 87, 6, item.stage_slot);
+      put_bits(w, 93, 2, item.group == 32 ? 0 : (item.group == 64 ? 1 : 2));
+      put_bits(w, 95, 1, item.head_dim_128);
+      put_bits(w, 96, 2, item.kind);
+      put_bits(w, 98, 2, item.tag);
+    } else {
+      top->stmu_kvq_work_valid = 0;
+    }
+  }
+
+  void drive_land() {
+    top->dma_kvq_land_valid = 0;
+    if (land_order.empty() || !chance(land_rate)) return;
+    // Beats land in work order, one item after the other
+    for (size_t index : land_order) {
+      Item& item = items[index];
+      if (item.ready_cycle != UINT64_MAX || item.abandoned) continue;
+      if (index >= next_work || (land_lead != 0 && index >= next_done + land_lead)) return;
+      if (land_beat != 0 && index != landing_item) land_beat = 0;
+      landing_item = index;
+      if (item.beats.empty()) {
+        item.ready_cycle = cycle;
+        continue;
+      }
+      const auto& beat = item.beats[land_beat];
+      top->dma_kvq_land_valid = 1;
+      put_bits(top->dma_kvq_land, 256, 14, beat.first);
+      put_word(top->dma_kvq_land, 0, beat.second);
+      memory[beat.first] = beat.second;
+      if (++land_beat == item.beats.size()) {
+        land_beat = 0;
+        item.ready_cycle = cycle + 1;
+      }
+      return;
+    }
+  }
+
+  void step() {
+    // Inputs of this cycle
+    while (next_done < next_work && items[next_done].skipped) ++next_done;
+    schedule();
+    drive_drain();
+    drive_work();
+    drive_land();
+    top->gbuf_kvq_rd_ready = chance(read_ready);
+    top->gbuf_kvq_wr_ready = chance(write_ready);
+    top->gbuf_kvq_dec_ready = chance(dec_ready);
+    top->gbuf_kvq_rdata_valid = 0;
+    if (!returns.empty() && returns.front().first == cycle) {
+      top->gbuf_kvq_rdata_valid = 1;
+      put_word(top->gbuf_kvq_rdata, 0, memory[returns.front().second]);
+      returns.pop_front();
+    }
+    top->eval();
+
+    // Handshakes
+    const bool work_taken = top->stmu_kvq_work_valid && top->kvq_stmu_work_ready;
+    if (top->kvq_gbuf_rd_valid && top->gbuf_kvq_rd_ready) {
+      returns.push_back({cycle + KVQ_READ_LATENCY, int(top->kvq_gbuf_rd_req)});
+      Item& reader = items[reads / kTileReads];
+      if (reads % kTileReads == 0) reader.first_read = cycle;
+      reader.last_read = cycle;
+      ++reads;
+    }
+    if (top->kvq_gbuf_wr_valid && top->gbuf_kvq_wr_ready) check_write();
+    if (top->kvq_gbuf_dec_valid && top->gbuf_kvq_dec_ready) check_dec();
+    if (top->kvq_stmu_done_valid) check_done();
+    drained_cycles = draining && ((top->kvq_stmu_drained >> drain_tag) & 1) ? drained_cycles + 1 : 0;
+
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    ++cycle;
+
+    if (work_taken) {
+      items[next_work].work_cycle = cycle;
+      dec_expected.push_back(next_work);
+      for (const auto& entry : items[next_work].expected) pending_writes[entry.first].push_back(next_work);
+      ++next_work;
+    }
+  }
+
+  void check_write() {
+    const int address = int(get_bits(top->kvq_gbuf_wr_req, 256, 14));
+    const Word data = get_word(top->kvq_gbuf_wr_req, 0);
+    auto found = pending_writes.find(address);
+    if (found == pending_writes.end()) {
+      fail("write of word " + std::to_string(address) + " that no open item expects");
+      return;
+    }
+    const size_t index = found->second.front();
+    const Item& item = items[index];
+    const Word& expected = item.expected.at(address);
+    if (data != expected) {
+      char text[160];
+      int f = 0;
+      while (f < 15 && data[f] == expected[f]) ++f;
+      std::snprintf(text, sizeof text, "item %zu kind %d word %d field %d: 0x%04x, expected 0x%04x", index,
+                    item.kind, address - slot_base(item.dest_slot), f, data[f], expected[f]);
+      fail(text);
+    }
+    found->second.pop_front();
+    if (found->second.empty()) pending_writes.erase(found);
+  }
+
+  // A drop may release its slot ahead of the item before it, so decrements are matched by slot.
+  void check_dec() {
+    const int slot = int(get_bits(&top->kvq_gbuf_dec, 4, 6));
+    const int gen = int(get_bits(&top->kvq_gbuf_dec, 0, 4));
+    for (auto it = dec_expected.begin(); it != dec_expected.end(); ++it) {
+      const Item& item = items[*it];
+      if (item.stage_slot != slot) continue;
+      if (gen != item.stage_gen) fail("staging decrement with a stale generation");
+      if (it != dec_expected.begin() && !item.droppable) fail("staging decrement out of order");
+      stage_busy[item.stage_slot] = false;
+      dec_expected.erase(it);
+      return;
+    }
+    fail("staging decrement without an item");
+  }
+
+  void check_done() {
+    const int done = int(top->kvq_stmu_done);
+    if (next_done >= next_work) {
+      fail("done without an item");
+      return;
+    }
+    if (draining && ((done >> 8) & 3) == drain_tag) fail("done message of a draining tag");
+    // A drained item sends no done; its writes were made or dropped before the next done.
+    while (next_done + 1 < next_work && items[next_done].droppable &&
+           done != ((items[next_done].tag << 8) | (items[next_done].kind << 6) | items[next_done].dest_slot)) {
+      for (const auto& entry : items[next_done].expected) {
+        auto found = pending_writes.find(entry.first);
+        if (found != pending_writes.end() && found->second.front() == next_done) {
+          found->second.pop_front();
+          if (found->second.empty()) pending_writes.erase(found);
+        }
+      }
+      ++next_done;
+      while (next_done < next_work && items[next_done].skipped) ++next_done;
+    }
+    Item& item = items[next_done];
+    const int expected = (item.tag << 8) | (item.kind << 6) | item.dest_slot;
+    if (done != expected) fail("done message out of work order");
+    for (const auto& entry : item.expected) {
+      auto found = pending_writes.find(entry.first);
+      if (found != pending_writes.end() && found->second.front() == next_done) {
+        fail("done before word " + std::to_string(entry.first - slot_base(item.dest_slot)) + " was written");
+        break;
+      }
+    }
+    item.done_cycle = cycle;
+    while (!land_order.empty() && land_order.front() <= next_done) land_order.pop_front();
+    ++next_done;
+  }
+
+  bool run(uint64_t limit) {
+    const uint64_t end = cycle + limit;
+    while (next_done < items.size() && cycle < end) step();
+    for (int i = 0; i < 64; ++i) step();
+    if (next_done < items.size()) {
+      fail("items not done within the cycle limit");
+      for (size_t i = next_done; i < std::min(items.size(), next_done + 6); ++i) {
+        const Item& item = items[i];
+        std::printf("  item %zu kind %d tag %d slot %d sent %d skipped %d droppable %d abandoned %d ready %llu reads %llu\n",
+                    i, item.kind, item.tag, item.stage_slot, int(i < next_work), item.skipped, item.droppable,
+                    item.abandoned, (unsigned long long)item.ready_cycle, (unsigned long long)item.first_read);
+      }
+      std::printf("  drain %d tag %d decrements open %zu\n", draining, drain_tag, dec_expected.size());
+    }
+    if (!pending_writes.empty()) fail(std::to_string(pending_writes.size()) + " expected words not written");
+    if (!dec_expected.empty()) fail("staging decrements missing");
+    return failures == 0;
+  }
+};
+
+// SEQUENCES
+Item make_item(Kind kind, bool d128, int group, int rows, bool upper, int slot, int tag) {
+  Item item;
+  item.kind = kind;
+  item.head_dim_128 = d128;
+  item.group = group;
+  item.rows = rows;
+  item.upper_active = upper;
+  item.dest_slot = slot;
+  item.tag = tag;
+  return item;
+}
+
+// Service time of an item, as the target run counts it: from the later of its landing and the
+// previous item's done. The first two tiles of a stream are its start-up and are left out.
+bool measure(Bench& bench, size_t first, const char* name, bool queued_only) {
+  const uint64_t budget = queued_only ? kTileBudget : kColdTileBudget;
+  uint64_t previous_done = bench.items[first].work_cycle;
+  uint64_t queued_total = 0, queued_items = 0, tile_total = 0, tiles = 0, tile_worst = 0;
+  uint64_t tile_service = 0;
+  for (size_t i = first; i < bench.items.size(); ++i) {
+    const Item& item = bench.items[i];
+    const uint64_t begin = std::max(item.ready_cycle, previous_done);
+    const uint64_t service = item.done_cycle - std::min(begin, item.done_cycle);
+    if (std::getenv("KVQ_TRACE")) {
+      std::printf("item %zu kind %d ready %llu reads %llu..%llu previous %llu done %llu service %llu\n", i,
+                  item.kind, (unsigned long long)item.ready_cycle, (unsigned long long)item.first_read,
+                  (unsigned long long)item.last_read, (unsigned long long)previous_done,
+                  (unsigned long long)item.done_cycle, (unsigned long long)service);
+    }
+    previous_done = item.done_cycle;
+    if (i < first + 4) continue;
+    if (item.ready_cycle <= begin && begin == bench.items[i - 1].done_cycle) {
+      ++queued_items;
+      queued_total += service;
+    }
+    tile_service = item.kind == kKindK ? service : tile_service + service;
+    if (item.kind == kKindV) {
+      ++tiles;
+      tile_total += tile_service;
+      tile_worst = std::max(tile_worst, tile_service);
+    }
+  }
+  const double per_item = queued_items ? double(queued_total) / queued_items : 0.0;
+  const double per_tile = tiles ? double(tile_total) / tiles : 0.0;
+  std::printf("%s stream: %llu KV tiles, %.1f cycles of service per tile (budget %llu), worst tile %llu; "
+              "%llu items queued behind the previous one, %.1f cycles each\n",
+              name, (unsigned long long)tiles, per_tile, (unsigned long long)budget,
+              (unsigned long long)tile_worst, (unsigned long long)queued_items, per_item);
+  bool ok = true;
+  if (per_tile > budget) {
+    bench.fail(std::string(name) + ": KV tile service above its budget");
+    ok = false;
+  }
+  if (queued_only && per_item > kTileReads + kItemOverhead) {
+    bench.fail(std::string(name) + ": queued item service above its reads and overhead");
+    ok = false;
+  }
+  return ok;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv, 11);
+  bench.reset();
+  std::printf("kvq unit test, read latency %d\n", KVQ_READ_LATENCY);
+
+  // Timed streams of K and V pairs over both head dimensions and every group size: first with
+  // every tile landed well ahead, then with each tile landing while the item before it reads
+  struct Shape {
+    bool d128;
+    int group;
+    int rows;
+    bool upper;
+  };
+  const std::vector<Shape> shapes = {
+      {true, 128, 64, true}, {true, 64, 64, true},  {true, 32, 64, true},  {false, 64, 64, true},
+      {false, 32, 64, true}, {false, 128, 64, false}, {true, 128, 37, true}, {true, 32, 5, true},
+      {false, 64, 23, false}, {false, 32, 64, false}, {true, 64, 1, true},  {false, 128, 50, true},
+  };
+  int kv_slot = kFirstKvSlot;
+  int tag = 0;
+  bool ok = true;
+  for (int stream = 0; stream < 2 && ok; ++stream) {
+    bench.land_lead = stream == 0 ? 0 : 2;
+    const size_t first = bench.items.size();
+    for (int pass = 0; pass < 2; ++pass) {
+      for (const Shape& shape : shapes) {
+        bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
+        bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, tag));
+        kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+        tag = (tag + 1) & 3;
+      }
+    }
+    ok = bench.run(4'000'000);
+    if (ok) ok = measure(bench, first, stream == 0 ? "queued" : "just in time", stream == 0);
+  }
+
+  // Q halves and mixed kinds under backpressure, checked for data only
+  if (ok) {
+    bench.land_lead = 0;
+    bench.read_ready = 70;
+    bench.write_ready = 60;
+    bench.dec_ready = 50;
+    bench.land_rate = 60;
+    const size_t first = bench.items.size();
+    for (int i = 0; i < 16; ++i) {
+      const Shape& shape = shapes[(i * 5) % shapes.size()];
+      const int q_slot = kFirstQSlot + (i / 2) % 4;
+      Item q = make_item(kKindQ, shape.d128, shape.group, shape.rows, shape.upper, q_slot, i & 3);
+      q.dest_upper = (i & 1) != 0;
+      bench.items.push_back(q);
+      if (i % 3 == 2) {
+        bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, i & 3));
+        kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      }
+      if (i % 4 == 1) {
+        bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, i & 3));
+      }
+    }
+    ok = bench.run(4'000'000);
+    std::printf("backpressure stream: %zu items\n", bench.items.size() - first);
+  }
+
+  // Drains of one tag at a time, at different points of K and V pairs and Q halves
+  if (ok) {
+    bench.read_ready = 90;
+    bench.write_ready = 80;
+    bench.dec_ready = 70;
+    bench.land_rate = 90;
+    const size_t first = bench.items.size();
+    for (int i = 0; i < 14; ++i) {
+      const Shape& shape = shapes[(i * 7) % shapes.size()];
+      const int pair_tag = i & 3;
+      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, pair_tag));
+      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, pair_tag));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      if (i % 3 == 1) {
+        Item q = make_item(kKindQ, shape.d128, shape.group, shape.rows, shape.upper, kFirstQSlot + i % 4, pair_tag);
+        q.dest_upper = (i & 1) != 0;
+        bench.items.push_back(q);
+      }
+    }
+    bench.drain_points = {first + 2, first + 9, first + 15, first + 22};
+    ok = bench.run(4'000'000);
+    size_t dropped = 0;
+    for (size_t i = first; i < bench.items.size(); ++i) {
+      dropped += bench.items[i].skipped || (bench.items[i].droppable && bench.items[i].done_cycle == UINT64_MAX);
+    }
+    std::printf("drain stream: %zu items, %zu not sent or dropped\n", bench.items.size() - first, dropped);
+    if (ok && (dropped == 0 || !bench.drain_points.empty())) {
+      bench.fail("the drains dropped no item");
+      ok = false;
+    }
+  }
+
+  bench.top->final();
+  if (ok && bench.failures == 0) {
+    std::printf("PASS\n");
+    return 0;
+  }
+  std::printf("FAILED (%d errors)\n", bench.failures);
+  return 1;
+}
