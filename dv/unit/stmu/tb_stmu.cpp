@@ -230,9 +230,32 @@ struct Work {
   int kind, stage, gen, dest;
   int beats;
   uint64_t accepted;
+  uint64_t landed = 0;
+  uint64_t done = UINT64_MAX;
 };
 
-int run(const Job& job, uint64_t seed, bool quiet) {
+// Timed mode: the quantizer, memory and cores take their cycles at d = 128 instead of random
+// handshakes, so the run gives an estimate of multiplier use and of how far fetches run ahead.
+struct Timing {
+  bool on = false;
+  uint64_t read_latency = 200;
+  uint64_t kv_item = 675;      // K or V item of the quantizer
+  uint64_t q_item = 600;       // query half
+  uint64_t kv_copy = 400;      // core intake copy of a KV tile
+  uint64_t q_copy = 260;
+  uint64_t half_cycles = 1024; // QK and PV of one query half on one KV tile
+};
+
+struct CoreTiming {
+  uint64_t intake_free = 0;
+  uint64_t last_end = 0;
+  std::deque<uint64_t> kv_ends;  // processing ends of the last two KV tiles
+  std::deque<uint64_t> block_ends;
+  uint64_t blocks = 0;
+  uint64_t busy = 0;
+};
+
+int run(const Job& job, uint64_t seed, const Timing& timing) {
   Geometry geo(job);
   auto groups = plan_unit(geo);
   int units = job.d128 ? job.heads : (job.heads + 1) / 2;
@@ -319,6 +342,9 @@ int run(const Job& job, uint64_t seed, bool quiet) {
   std::deque<Work> works;
   std::array<std::deque<Delayed>, kCores> core_decs;
   std::array<uint64_t, kCores> core_busy_until{};
+  std::array<CoreTiming, kCores> cores_timed{};
+  uint64_t port_free = 0;
+  uint64_t quantizer_free = 0;
   int64_t bytes = 0;
   int errors = 0;
   bool job_sent = false;
@@ -344,14 +370,23 @@ int run(const Job& job, uint64_t seed, bool quiet) {
   while (cycle < kLimit) {
     // INPUTS FOR THIS CYCLE
     top->job_valid = !job_sent;
-    top->rd_ready = chance(80);
-    top->work_ready = chance(80);
+    top->rd_ready = timing.on ? 1 : chance(80);
+    top->work_ready = timing.on ? works.size() < 5 : chance(80);
     top->post_ready = 0;
     for (int c = 0; c < kCores; c++)
-      if (chance(60)) top->post_ready |= 1 << c;
+      if (timing.on ? cycle >= cores_timed[c].intake_free : chance(60)) top->post_ready |= 1 << c;
     top->done_valid = 0;
     top->kvq_dec_valid = 0;
-    if (!works.empty() && works.front().beats <= 0 && cycle >= works.front().accepted + 30) {
+    if (timing.on && !works.empty() && works.front().beats <= 0 &&
+        works.front().done == UINT64_MAX) {
+      Work& w = works.front();
+      uint64_t start = std::max({cycle, w.landed, quantizer_free});
+      w.done = start + (w.kind == 0 ? timing.q_item : timing.kv_item);
+      quantizer_free = w.done;
+    }
+    bool item_finished = !works.empty() && works.front().beats <= 0 &&
+        (timing.on ? cycle >= works.front().done : cycle >= works.front().accepted + 30);
+    if (item_finished) {
       top->done_valid = 1;
       top->kvq_dec_valid = 1;
       top->kvq_dec_slot = works.front().stage;
@@ -387,9 +422,12 @@ int run(const Job& job, uint64_t seed, bool quiet) {
       int beats = int(c0 * c1 * c2 * top->rd_elem_beats);
       bytes += int64_t(beats) * 32;
       int stage = top->rd_dest_slot;
+      uint64_t landed = std::max(cycle, port_free) + beats;
+      port_free = landed;
       for (auto& w : works)
         if (w.stage == stage && w.beats > 0) {
           w.beats -= beats;
+          w.landed = std::max(w.landed, landed + timing.read_latency);
           break;
         }
       {
@@ -437,6 +475,32 @@ int run(const Job& job, uint64_t seed, bool quiet) {
       }
       uint64_t delay = 10 + rng() % 40;
       core_busy_until[c] = std::max(core_busy_until[c], cycle) + delay;
+      // Timed core: a copy needs a free local buffer (two K and V tiles, two query blocks), its
+      // slot is decremented when the copy ends, and tiles run one after another.
+      uint64_t timed_dec = 0;
+      if (timing.on) {
+        CoreTiming& core = cores_timed[c];
+        uint64_t copy_start = cycle;
+        if (kind == 0) {
+          // The block before last must have ended to free its Q bank
+          if (core.blocks++ > 0) core.block_ends.push_back(core.last_end);
+          if (core.block_ends.size() > 2) core.block_ends.pop_front();
+          if (core.block_ends.size() == 2) copy_start = std::max(copy_start, core.block_ends.front());
+          timed_dec = copy_start + timing.q_copy;
+        } else if (kind == 1) {
+          int halves = int(bits(top->post_serve, 2 * c, 2));
+          halves = (halves & 1) + (halves >> 1);
+          if (core.kv_ends.size() >= 2) copy_start = std::max(copy_start, core.kv_ends.front());
+          timed_dec = copy_start + timing.kv_copy;
+          uint64_t run = uint64_t(halves) * timing.half_cycles;
+          uint64_t end = std::max(timed_dec, core.last_end) + run;
+          core.last_end = end;
+          core.busy += run;
+          core.kv_ends.push_back(end);
+          if (core.kv_ends.size() > 2) core.kv_ends.pop_front();
+        }
+        core.intake_free = std::max(cycle + 1, timed_dec);
+      }
       if (kind == 0) {
         int head = job.d128 ? e.unit : 2 * e.unit;
         uint64_t base = job.o_base + uint64_t(head) * job.q_head_stride;
@@ -456,7 +520,7 @@ int run(const Job& job, uint64_t seed, bool quiet) {
         } else if ((shape1 >> 14) != 0) {
           fail("empty query half with rows", c);
         }
-        core_decs[c].push_back(Delayed{cycle + 10, slot, gen});
+        core_decs[c].push_back(Delayed{timing.on ? timed_dec : cycle + 10, slot, gen});
       } else if (kind == 1) {
         auto held = slot_tile[slot];
         if (held.first != e.unit || !(held.second == e.a)) {
@@ -479,7 +543,7 @@ int run(const Job& job, uint64_t seed, bool quiet) {
         int rows = geo.rows(e.a);
         uint64_t want = rows >= 64 ? ~0ull : ((1ull << rows) - 1);
         if (keys != want) fail("key mask", c);
-        core_decs[c].push_back(Delayed{core_busy_until[c], slot, gen});
+        core_decs[c].push_back(Delayed{timing.on ? timed_dec : core_busy_until[c], slot, gen});
       } else {
         ended[c] = true;
       }
@@ -520,7 +584,13 @@ int run(const Job& job, uint64_t seed, bool quiet) {
   std::printf("  %llu cycles, read %lld bytes, optimal replay %lld bytes, ratio %.4f\n",
               (unsigned long long)end_cycle, (long long)bytes, (long long)minimum, ratio);
   if (ratio > 1.15) fail("DRAM bytes above 1.15 times the optimal replay", -1);
-  (void)quiet;
+  if (timing.on) {
+    uint64_t busy = 0;
+    for (const auto& core : cores_timed) busy += core.busy;
+    std::printf("  timed: %llu busy cycles of %llu core cycles, utilization %.2f%%\n",
+                (unsigned long long)busy, (unsigned long long)(kCores * end_cycle),
+                end_cycle ? 100.0 * double(busy) / double(kCores * end_cycle) : 0.0);
+  }
   top->final();
   return errors;
 }
@@ -538,6 +608,8 @@ int main(int argc, char** argv) {
   struct Case {
     const char* name;
     Job job;
+    bool timed = false;
+    bool named_only = false;
   };
   std::vector<Case> cases;
   {
@@ -632,16 +704,37 @@ int main(int argc, char** argv) {
     j.group_log2 = {3, 0, 0};
     cases.push_back({"deep_tiles", j});
   }
+  // Timed runs of the target shape: (4,4,4) tiles, window (2,4,4), d = 128, one head, with the
+  // model's best group. The full grid runs only when it is named, because it is long.
+  {
+    Job j;
+    j.grid = {4, 32, 32};
+    j.tile_log2 = {2, 2, 2};
+    j.window = {2, 4, 4};
+    j.group_log2 = {0, 1, 2};
+    cases.push_back({"timed_4x32x32", j, true});
+  }
+  {
+    Job j;
+    j.grid = {16, 32, 32};
+    j.tile_log2 = {2, 2, 2};
+    j.window = {2, 4, 4};
+    j.group_log2 = {0, 2, 1};
+    cases.push_back({"timed_16x32x32", j, true, true});
+  }
   std::string only;
+  Timing timing;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+case=", 0) == 0) only = arg.substr(6);
+    if (arg.rfind("+kv_item=", 0) == 0) timing.kv_item = std::stoull(arg.substr(9));
   }
   int failed = 0;
   for (const auto& c : cases) {
-    if (!only.empty() && only != c.name) continue;
+    if (only.empty() ? c.named_only : only != c.name) continue;
     std::printf("%s\n", c.name);
-    int errors = run(c.job, seed, false);
+    timing.on = c.timed;
+    int errors = run(c.job, seed, timing);
     std::printf("  %s\n", errors ? "FAIL" : "PASS");
     failed += errors != 0;
   }
