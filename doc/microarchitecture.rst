@@ -116,6 +116,9 @@ its fetches.
   a wait when the victim was posted recently. The release of the victim goes
   straight to the slot port, and the issue stage allocates a new slot for the
   fetch.
+* Among resident tiles that the unit never uses again the victim is an idle
+  one if there is one, else the first in T-major order. Any of them gives the
+  same misses, so the choice only shortens the wait for the slot.
 * At the end of a unit every resident entry retires. A retiring entry is
   released once all of its posts have been counted, and only then can a
   miss reuse it, so the job never holds more than 31 KV slots.
@@ -131,6 +134,11 @@ its fetches.
 * Post starts a fetched item once the quantizer has sent its two done
   messages. Done messages carry the job tag and are counted per tag, because
   the quantizer sends none for the work of a draining tag.
+* Issued fetches wait for their post in a queue of 32. The output rows of a
+  query block are queued apart, one entry per Q slot, so the fetch queue stays
+  within one 4,096-bit array. A run of resident tiles behind a fetch that is
+  still being quantized therefore no longer holds up the next fetches, also
+  across a group change.
 * Every slot granted to the tile manager is recorded with its job tag and
   generation until the tile manager releases it.
 
@@ -156,6 +164,40 @@ tag ``t`` and drops what it holds:
 Once the tag is settled (see Abort drain), every slot still recorded for it
 is released with its generation, one per cycle at the lowest priority of the
 slot port, and its residency entries are emptied.
+
+Lookahead
+~~~~~~~~~
+
+How far fetches run ahead of the cores is bounded by the KV slots and the
+staging slots, not by a queue depth. A fetch takes two staging slots and the
+quantizer frees them as it reads, so at most two fetches are landing or
+queued at the quantizer. The KV slots set the tighter bound. A group's union
+box is larger than the 31 KV slots on the target shape (70 tiles for the
+1x4x2 group), so optimal replacement keeps evicting tiles of the current
+group, and the tile whose next use is latest is mostly one that was posted a
+few visits earlier. The miss then waits until every core has copied that
+tile, and the fetch only starts after that.
+
+We measured this with the timed case of the tile manager's unit testbench,
+in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
+plus one beat per cycle, and each core 1,024 cycles per query half served,
+with two local K and V buffers. On the 16x32x32 target grid (one head) the
+residency stage waits for a victim in about 90% of the cycles, in both the
+four-entry and the 32-entry queue. The deeper queue alone does not change
+the estimate, and the idle victim among never-used tiles raises it from
+76.5% to 78.5% (79.3% to 81.4% with the quantizer at 512 cycles per item).
+Bytes stay at the optimal replay in both. The victim waits were counted by a
+probe bound into the residency stage for these runs, which is not kept.
+
+The wait goes away only if the residency stage keeps fewer entries than there
+are KV slots, so that a miss takes a free slot while its victim is still
+being read. The release can then go out as soon as the victim's posts are
+counted, because the global buffer frees a released slot only when its count
+reaches zero. In the same timed case, 29 entries over the 31 slots give
+88.2% (90.5% with the faster quantizer) at 1.045 times the byte minimum,
+which is computed for 31 slots. This is not built, because the byte minimum
+and the residency stage share ``NUM_KV_SLOTS`` and the bytes must stay at the
+minimum.
 
 Core
 ----
