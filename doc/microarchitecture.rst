@@ -134,11 +134,6 @@ its fetches.
 * Post starts a fetched item once the quantizer has sent its two done
   messages. Done messages carry the job tag and are counted per tag, because
   the quantizer sends none for the work of a draining tag.
-* Issued fetches wait for their post in a queue of 32. The output rows of a
-  query block are queued apart, one entry per Q slot, so the fetch queue stays
-  within one 4,096-bit array. A run of resident tiles behind a fetch that is
-  still being quantized therefore no longer holds up the next fetches, also
-  across a group change.
 * Every slot granted to the tile manager is recorded with its job tag and
   generation until the tile manager releases it.
 
@@ -169,7 +164,7 @@ Lookahead
 ~~~~~~~~~
 
 How far fetches run ahead of the cores is bounded by the KV slots and the
-staging slots, not by a queue depth. A fetch takes two staging slots and the
+staging slots more than by the post stage's queue of four issued fetches. A fetch takes two staging slots and the
 quantizer frees them as it reads, so at most two fetches are landing or
 queued at the quantizer. The KV slots set the tighter bound. A group's union
 box is larger than the 31 KV slots on the target shape (70 tiles for the
@@ -182,11 +177,17 @@ We measured this with the timed case of the tile manager's unit testbench,
 in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
 plus one beat per cycle, and each core 1,024 cycles per query half served,
 with two local K and V buffers. On the 16x32x32 target grid (one head) the
-residency stage waits for a victim in about 90% of the cycles, in both the
-four-entry and the 32-entry queue. The deeper queue alone does not change
-the estimate, and the idle victim among never-used tiles raises it from
-76.5% to 78.5% (79.3% to 81.4% with the quantizer at 512 cycles per item).
-Bytes stay at the optimal replay in both. The victim waits were counted by a
+residency stage waits for a victim in about 90% of the cycles, with a queue
+of four issued fetches or of 32. The deeper queue alone does not change the
+estimate, and the idle victim among never-used tiles raises it from 76.5% to
+78.5% (79.3% to 81.4% with the quantizer at 512 cycles per item). Bytes stay
+at the optimal replay in both.
+
+The queue is kept at four. With 32 entries a resident tile can be posted
+again for the next group before the cores have read its previous posts, and
+the slot count, which holds at most 7, overflowed in the ``window_244`` test.
+A deeper queue needs a hit to wait until its slot count is zero, or a wider
+count in the global buffer. The victim waits were counted by a
 probe bound into the residency stage for these runs, which is not kept.
 
 The wait goes away only if the residency stage keeps fewer entries than there

@@ -31,9 +31,7 @@ module cit_stmu_post
     output logic    [NUM_JOB_TAGS-1:0] holds
 );
 
-  // Deep enough that a run of resident tiles behind a fetch still being quantized does not
-  // stop the next fetches from issuing. The fetch queue stays within one 4,096-bit array.
-  localparam int unsigned PENDING_DEPTH = 32;
+  localparam int unsigned PENDING_DEPTH = 4;
   localparam int unsigned QUEUE_DEPTH = 48;  // more than the Q and KV slots a core can hold
   localparam int unsigned DONE_W = 4;
   localparam int unsigned Q_INDEX_W = $clog2(NUM_Q_SLOTS);
@@ -55,19 +53,6 @@ module cit_stmu_post
     slot_id_t  slot;
     kv_flags_t flags;
   } queue_entry_t;
-
-  // Issued fetch without its output rows, which only query blocks carry
-  typedef struct packed {
-    fetch_t    fetch;
-    slot_ref_t slot;
-  } pending_fetch_t;
-
-  typedef struct packed {
-    axi_addr_t lo;
-    axi_addr_t hi;
-    axi_addr_t lo_half;
-    axi_addr_t hi_half;
-  } out_addr_t;
 
   typedef struct packed {
     slot_gen_t       gen;
@@ -96,26 +81,12 @@ module cit_stmu_post
   end
 
   // PENDING FETCHES AND DONE COUNT
-  // The output rows of a query block wait in a queue of their own, one entry per Q slot, so
-  // the fetch queue stays narrow. Both queues are in fetch order.
   logic head_valid;
   logic head_pop;
-  pending_fetch_t head;
-  logic pending_is_q;
-  logic fetch_push_valid;
-  logic fetch_push_ready;
-  pending_fetch_t fetch_push_data;
-  logic out_push_valid;
-  logic out_push_ready;
-  logic out_pop;
-  out_addr_t out_push;
-  out_addr_t out_head;
-  // Fill levels are not needed; pushes wait on push_ready. A query block at the head always
-  // has its output rows (checked), so the output queue's valid is not used either.
+  pending_t head;
+  // Fill levels are not needed; pushes wait on push_ready.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic out_head_valid;
   logic [$clog2(PENDING_DEPTH+1)-1:0] pending_count;
-  logic [$clog2(NUM_Q_SLOTS+1)-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_JOB_TAGS-1:0][DONE_W-1:0] done_count_q;
   logic item_start;
@@ -123,49 +94,20 @@ module cit_stmu_post
   logic head_fetched;
   logic head_keep;
 
-  assign pending_is_q = !pending.fetch.is_kv;
-  assign pending_ready = fetch_push_ready && (!pending_is_q || out_push_ready);
-  assign fetch_push_valid = pending_valid && (!pending_is_q || out_push_ready);
-  assign out_push_valid = pending_valid && pending_is_q && fetch_push_ready;
-  assign fetch_push_data = '{fetch: pending.fetch, slot: pending.slot};
-  assign out_push = '{
-          lo: pending.o_addr_lo,
-          hi: pending.o_addr_hi,
-          lo_half: pending.o_addr_lo_half,
-          hi_half: pending.o_addr_hi_half
-      };
-
   cit_fifo #(
-      .WIDTH($bits(pending_fetch_t)),
+      .WIDTH($bits(pending_t)),
       .DEPTH(PENDING_DEPTH)
   ) u_pending_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(fetch_push_valid),
-      .push_ready(fetch_push_ready),
-      .push_data (fetch_push_data),
+      .push_valid(pending_valid),
+      .push_ready(pending_ready),
+      .push_data (pending),
       .pop_valid (head_valid),
       .pop_ready (head_pop),
       .pop_data  (head),
       .count     (pending_count)
   );
-
-  cit_fifo #(
-      .WIDTH($bits(out_addr_t)),
-      .DEPTH(NUM_Q_SLOTS)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(out_push_valid),
-      .push_ready(out_push_ready),
-      .push_data (out_push),
-      .pop_valid (out_head_valid),
-      .pop_ready (out_pop),
-      .pop_data  (out_head),
-      .count     (out_count)
-  );
-
-  assign out_pop = head_pop && !head.fetch.is_kv;
 
   // Each fetch ends with two done messages (both Q halves, or K and V), in work order within
   // its tag. The quantizer sends no done for a draining tag, so the count of a draining tag is
@@ -315,10 +257,10 @@ module cit_stmu_post
   out_half_t [1:0] head_out;
 
   always_comb begin
-    head_out[0].addr_lo = out_head.lo;
-    head_out[0].addr_hi = out_head.hi;
-    head_out[1].addr_lo = out_head.lo_half;
-    head_out[1].addr_hi = out_head.hi_half;
+    head_out[0].addr_lo = head.o_addr_lo;
+    head_out[0].addr_hi = head.o_addr_hi;
+    head_out[1].addr_lo = head.o_addr_lo_half;
+    head_out[1].addr_hi = head.o_addr_hi_half;
     if (head.fetch.windowed) begin
       for (int half = 0; half < 2; half++) begin
         head_out[half].rows  = head.fetch.half_rows[half];

@@ -48,11 +48,7 @@ module cit_stmu_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_op_t                       drain_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input job_tag_t                       drain_op_tag,
-    // Post stage queues
-    input logic                           post_head_valid,
-    input logic                           post_head_query,
-    input logic                           post_out_head_valid
+    input job_tag_t                       drain_op_tag
 );
 
   // disable iff reads the asynchronous reset, which Verilator counts as a synchronous use.
@@ -431,13 +427,6 @@ module cit_stmu_checker
     end
   end
 
-  // OUTPUT ROWS WITH THEIR QUERY BLOCK
-  // The output rows of query blocks are queued apart from the fetches, in the same order.
-  a_block_has_out_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      post_head_valid && post_head_query |-> post_out_head_valid)
-  else $error("query block at the head of the post stage without its output rows");
-
   // EVICTION
   a_evict_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -530,12 +519,7 @@ module cit_stmu_checker
 
 endmodule
 
-bind cit_stmu cit_stmu_checker u_stmu_checker (
-    .*,
-    .post_head_valid    (u_post.head_valid),
-    .post_head_query    (!u_post.head.fetch.is_kv),
-    .post_out_head_valid(u_post.out_head_valid)
-);
+bind cit_stmu cit_stmu_checker u_stmu_checker (.*);
 
 bind cit_stmu_wtrav cit_hs_checker #(
     .WIDTH($bits(out_visit))
