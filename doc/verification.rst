@@ -282,8 +282,7 @@ records in flight              abort_reset
 read bus error on Q, K or V    errors, bus_errors,        record status 2, ``ERR_STATUS[3]``, ``IRQ_STATUS[3]``,
                                abort_fence                ring keeps running
 write bus error on output rows bus_errors                 as for reads, with SLVERR and DECERR
-EXOKAY counted as an error     bus_exokay                 status 2, fetch and record halts (fails, see Known
-                                                          failures)
+EXOKAY counted as an error     bus_exokay                 status 2, fetch and record halts
 descriptor fetch error on      ring_halt, bus_errors      halt, ``RING_HEAD`` on the failed descriptor,
 either beat                                               ``ERR_STATUS[0]``, restart
 record write error and         ring_halt, record_errors,  ``FAILED_RECORD``, per-tag entries, W1C, ``RING_HEAD``,
