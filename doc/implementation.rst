@@ -156,16 +156,16 @@ the model, because the macro does not define it.
      - 8 ``fakeregfile_64x64``
    * - 32 x 512
      - 1r1w
-     - ``cit_rfu``, ``cit_pquant``, ``cit_post``
+     - ``cit_rfu``, ``cit_pquant``, ``cit_post``, ``cit_kvq_vscale``
      - 8 ``fakeregfile_64x64``
-   * - 48 x 270
+   * - 49 x 270
      - 1r1w
      - ``cit_kvq_wordq``
      - 5 ``fakeregfile_64x64``
-   * - 16 x 512
+   * - 32 x 128
      - 1r1w
      - ``cit_kvq_vscale``
-     - 8 ``fakeregfile_64x64``
+     - flops
    * - 64 x 256
      - 1r1w
      - ``cit_sas_qbuf``
@@ -176,7 +176,7 @@ the model, because the macro does not define it.
      - 4 ``fakeregfile_64x64``
    * - 16 x 256, 128 x 32, 128 x 16, 8 x 512
      - 1r1w
-     - ``cit_kvq``, ``cit_sas_kvbuf``, ``cit_post``, ``cit_rfu_scores``
+     - ``cit_sas_kvbuf``, ``cit_post``, ``cit_rfu_scores``
      - flops
 
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and

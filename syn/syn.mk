@@ -152,7 +152,7 @@ $(SYN_MODELS_DIR)/%_WC.lib:
 # Each shape that the RTL instantiates is synthesized with its macros and simulated against
 # the behavioural model of the wrapper.
 RAM_SP_SHAPES   := 1024x256
-RAM_1R1W_SHAPES := 16x512 32x512 48x270 64x512 1024x512 32x256 64x256 128x256 256x256 256x544 16x256
+RAM_1R1W_SHAPES := 16x512 32x512 32x128 49x270 64x512 1024x512 32x256 64x256 128x256 256x256 256x544 16x256
 RAM_LIBS         = $(foreach m,fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 RAM_CHECK_DIR    = $(abspath $(BUILD))/syn/ram_check
 
