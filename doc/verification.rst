@@ -322,7 +322,6 @@ tensors at the top of the      address_wrap,              a tensor ending at 2^4
 40-bit address space           address_range              step past by its base, head stride or length completes
                                                           with status 1, ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``,
                                                           moves no data and lets the next job run bit-exact
-                                                          (address_range fails, see Known issues)
 minimal build rejects the      options_invalid, errors,   status 1 without data, ``BUILD`` and ``ZERO_THRESHOLD``
 options                        smoke                      values
 ============================== ========================== ========================================================
