@@ -226,9 +226,9 @@ produced the row.
      - ``flags_s6`` to ``u_add.magnitude_s1``
      - ``make synth UNIT=cit_rfu_rfe``
    * - ``cit_gbuf_xbar``
-     - 55,678
-     - +844.2
-     - ``accept_enable`` to ``gbuf_core_rd_ready`` (port to port)
+     - 68,275
+     - +1,166.5
+     - ``head_addr_s0`` to ``xbar_bank_row_s0``
      - ``make synth UNIT=cit_gbuf_xbar``
    * - ``cit_dma_agen``
      - 10,080
@@ -246,9 +246,9 @@ produced the row.
      - ``operands_q`` to ``head_product_q``
      - ``make synth UNIT=cit_stmu_agen``
    * - ``cit_cmd``
-     - 16,804
-     - +678.5
-     - ``core_cmd_mac_active`` to ``u_regs.perf_count_q``
+     - 70,348
+     - +202.1
+     - ``dma_cmd_rd_beat`` to ``u_regs.perf_count_q``
      - ``make synth UNIT=cit_cmd``
    * - ``cit_gbuf_bank``
      - 2,562 and 4 macros
@@ -260,6 +260,14 @@ produced the row.
      - +1,545.5
      - ``issue_qbuf_rd_valid`` to a ``fakeregfile_128x64``
      - ``make synth UNIT=cit_sas_qbuf``
+
+The crossbar row is for the request queues described under Global buffer,
+which made every crossbar ready a flop. The ``cit_cmd`` row is for the RTL
+with the descriptor's address range check and with the cores' MAC-active
+bits registered ahead of the performance counter. Before that register the
+unit missed by 11.3 ps on the path from ``core_cmd_mac_active`` into the
+counter's 64-bit add. At +202.1 ps the performance counters keep less than a
+third of the period, so the unit must be checked again after placement.
 
 The scale and dequantization multipliers of ``cit_fmcu_dpu`` are sized to
 their operands (8 by 8 significand bits for the BF16 scale product, 20 by 16
@@ -556,16 +564,15 @@ below did not finish in the time available.
        ``make synth UNIT=cit_top`` for either build
      - not run, because their parts are missing
 
-``cit_sas`` cannot be synthesized as it stands. In ``cit_sas_flow`` the
-reset branch of ``flow_dispatch_p_row_groups`` loads the input
-``dispatch_flow_p_claim_row_group``, which is not a constant, so Yosys infers
-eight flops with an asynchronous load (``$_ALDFFE_PNP_``). ASAP7 has no such
-cell, and the flow stops at ``check -assert`` with 8 unmapped cells. If no
-PV dispatch reads the counter before the first P claim of its parity loads
-it, a reset to zero is the fix. That has to be confirmed in the scheduler,
-and the change was not made here, because the top-level tests could not be
-run on it in the time available. ``make elab`` does not catch
-this, because it checks for latches and not for asynchronous loads.
+``cit_sas`` could not be synthesized on commit 555b9c3. In ``cit_sas_flow``
+the reset branch of ``flow_dispatch_p_row_groups`` loaded the input
+``dispatch_flow_p_claim_row_group``, which is not a constant, so Yosys
+inferred eight flops with an asynchronous load (``$_ALDFFE_PNP_``). ASAP7 has
+no such cell, and the flow stopped at ``check -assert`` with 8 unmapped cells.
+The counter now resets to zero. No PV dispatch reads it before the first P
+claim of its parity loads it, and every top-level test passes on the change.
+``cit_sas`` has not been synthesized again since. ``make elab`` did not
+catch this, because it checks for latches and not for asynchronous loads.
 
 Global buffer
 ~~~~~~~~~~~~~
@@ -719,12 +726,18 @@ removal by +108.0 ps.
 Open timing paths
 -----------------
 
-One timed path misses 2,500 ps at the slow corner, the read-request to
-read-ready path of the global buffer after placement (-81.2 ps, above). It
-is not fixed. The fix is in the RTL: register the crossbar's grant, so that a
-read ready depends only on flops and the requester's own valid, at the cost
-of one cycle of read latency, which changes the core's read pipeline and
-needs target 1 measured again. No timing exception is set.
+The last placement of the global buffer (-81.2 ps at WC, above) missed on
+the combinational path from a quantizer read request through the crossbar's
+arbitration to a core's read ready. The crossbar now queues every client's
+requests ahead of the arbitration, so every crossbar ready is a flop, and the
+read latency went from 4 to 5 cycles (Microarchitecture, Global buffer).
+After synthesis ``cit_gbuf`` keeps +841.4 ps of setup at WC and +7.5 ps of
+hold at BC with 114,187 cells and 64 macros (``make synth UNIT=cit_gbuf``),
+and no crossbar path is among its ten worst. Its placement has not been run
+again, so the fix is not yet confirmed with wires. The slot allocator's
+``gbuf_stmu_alloc_ready`` still depends combinationally on
+``stmu_gbuf_alloc_class`` and ``stmu_gbuf_grant_ready``, and is now the
+worst path of the unit. No timing exception is set.
 
 The operand select of ``cit_fmcu`` is now timed. The QK/PV select from the
 scheduler's beat into the stage-1 flops of all 8 x 128 lanes keeps
