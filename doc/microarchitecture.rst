@@ -150,9 +150,6 @@ its fetches.
   a wait when the victim was posted recently. The release of the victim goes
   straight to the slot port, and the issue stage allocates a new slot for the
   fetch.
-* Among resident tiles that the unit never uses again the victim is an idle
-  one if there is one, else the first in T-major order. Any of them gives the
-  same misses, so the choice only shortens the wait for the slot.
 * At the end of a unit every resident entry retires. A retiring entry is
   released once all of its posts have been counted, and only then can a
   miss reuse it, so the job never holds more than 31 KV slots.
@@ -213,9 +210,10 @@ plus one beat per cycle, and each core 1,024 cycles per query half served,
 with two local K and V buffers. On the 16x32x32 target grid (one head) the
 residency stage waits for a victim in about 90% of the cycles, with a queue
 of four issued fetches or of 32. The deeper queue alone does not change the
-estimate, and the idle victim among never-used tiles raises it from 76.5% to
-78.5% (79.3% to 81.4% with the quantizer at 512 cycles per item). Bytes stay
-at the optimal replay in both.
+estimate. Choosing an idle victim among the tiles that are never used again
+raised it from 76.5% to 78.5% (79.3% to 81.4% with the quantizer at 512
+cycles per item) with the bytes at the optimal replay, but that change made
+the slot count overflow in ``window_244`` as well, so it is not built.
 
 The queue is kept at four. With 32 entries a resident tile can be posted
 again for the next group before the cores have read its previous posts, and

@@ -13,7 +13,7 @@ package cit_stmu_pkg;
   localparam int unsigned COORD_W = 8;  // tile index or token offset in one grid dimension
   localparam int unsigned EXTENT_W = 7;  // valid tokens of a tile in one dimension, 1..64
   localparam int unsigned ENTRY_W = $clog2(NUM_KV_SLOTS);  // residency entry
-  localparam int unsigned PENDING_W = 6;  // posts of a resident tile not yet counted
+  localparam int unsigned PENDING_W = 5;  // posts of a resident tile not yet counted
 
   // Grid position, T-major
   typedef struct packed {

@@ -44,7 +44,7 @@ module cit_stmu_resid
 
   localparam int unsigned ENTRIES = NUM_KV_SLOTS;
   localparam int unsigned LEAVES = 32;
-  localparam int unsigned KEY_W = 2 + 2 * $bits(coord_t);
+  localparam int unsigned KEY_W = 1 + 2 * $bits(coord_t);
   localparam int unsigned TREE_STAGES = 4;
   localparam int unsigned KV_INDEX_W = $clog2(NUM_KV_SLOTS);
 
@@ -177,14 +177,6 @@ module cit_stmu_resid
   // box of groups that use it, and never after the last of them.
   candidate_t [LEAVES-1:0] leaf;
   candidate_t [LEAVES-1:0] leaf_q;
-  logic [ENTRIES-1:0] entry_idle;
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      entry_idle[entry] = (pending_q[entry] == '0) &&
-          gbuf_stmu_kv_idle[KV_INDEX_W'(slot_q[entry].slot - slot_id_t'(FIRST_KV_SLOT))];
-    end
-  end
 
   always_comb begin
     leaf = '0;
@@ -223,9 +215,7 @@ module cit_stmu_resid
         next  = '0;
       end
       leaf[entry].eligible = state_q[entry] == ENTRY_RESIDENT;
-      leaf[entry].key = {
-        never, never && entry_idle[entry], next, never ? ~tile_q[entry] : tile_q[entry]
-      };
+      leaf[entry].key = {never, next, tile_q[entry]};
       leaf[entry].entry = ENTRY_W'(entry);
     end
   end

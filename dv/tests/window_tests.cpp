@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <string>
 #include <vector>
+#include <unistd.h>
 
 #include "top_common.h"
 
@@ -135,7 +136,9 @@ ExpectedKeys numpy_keys(const Job& job) {
     return expected;
   }
   const Descriptor& d = job.descriptor;
-  const std::string path = "keysets_" + std::to_string(job.sequence) + ".bin";
+  // Tests run in parallel in one folder, so the file name carries the process id
+  const std::string path =
+      "keysets_" + std::to_string(getpid()) + "_" + std::to_string(job.sequence) + ".bin";
   char command[700];
   std::snprintf(command, sizeof command, "%s %s/window_keysets.py --shape %u %u %u %u %u %u %u %u %u --out %s",
                 python, scripts, d.grid_t(), d.grid_h(), d.grid_w(), 1u << d.tile_log2_t(),
