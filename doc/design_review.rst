@@ -330,3 +330,85 @@ written with the RTL.
        text states this once, and the cost table gives the same 23 entries.
      - None yet. The quantizer's bound checker on FIFO occupancy at one read
        per cycle.
+
+Review of the crossbar request queues and the quantizer sequencing
+-------------------------------------------------------------------
+
+The Global buffer, Quantizer, Abort drain and Pipeline latencies sections of
+Microarchitecture were reviewed after their RTL, by a reviewer who got only the
+requirements and those sections. The reviewer read no RTL. X1 was then
+checked against the RTL, and the other rows were not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - X1
+     - A V item is dropped by a drain while its scale steps are still in the
+       four scale pipelines, its store is freed, and the next V item starts
+       in that store, so the late steps write the dropped item's inverse
+       entries over the new item's.
+     - high
+     - None needed in the RTL. The scale unit stays busy until the last
+       entry of its item is written, and no item starts its scales while it
+       is busy. The Quantizer section does not say so yet.
+     - Not yet covered. A quantizer unit test that drains a tag in the
+       middle of a V item's scale steps while the next V item waits.
+   * - X2
+     - An item of a draining tag that has started reading is abandoned, so
+       it never sends its done, and the write order and the corner turn wait
+       for it forever.
+     - high
+     - Open. Not checked against the RTL. The abort tests and the
+       quantizer's drain streams pass, which drop only items with no read
+       issued.
+     - A quantizer test that drains a tag while its item reads, with a
+       second tag queued behind it.
+   * - X3
+     - The landing snoop's count and lane maxima of a staging slot are not
+       said to be cleared when a drained job's slot is granted again, so a
+       half-landed slot could count the next job's beats early.
+     - medium
+     - Open. Not checked against the RTL.
+     - An abort with a half-landed staging fetch, then a V item of the next
+       job in the same slot, bit-exact.
+   * - X4
+     - The quantizer's one-cycle ready drop after a contested grant can lock
+       with a core reading banks in order into a three-cycle pattern, so the
+       quantizer reads two words in three cycles (about 768 cycles per item).
+       A model of the text gives 0.906 of a word per cycle with four cores at
+       random phases.
+     - medium
+     - Open. Drop the ready only after another client has lost its bank
+       twice in a row. The quantizer unit test has no core traffic.
+     - A top-level measurement of quantizer cycles per item with four cores
+       copying slots.
+   * - X5
+     - A core read accepted in the cycle a queued write of its word is
+       granted may count that write as still queued, so its count never
+       reaches zero and the core waits forever.
+     - medium
+     - Open. Not checked against the RTL. The global-buffer unit test holds
+       core reads behind older writes 11,964 times without a hang.
+     - A directed global-buffer test of the same-cycle case and an
+       assertion on the count.
+   * - X6
+     - The buffer's read latency is given as 4 in Pipeline latencies and 5
+       in Global buffer.
+     - low
+     - The table now gives 5, and the quantizer's input queue is quoted at
+       both latencies.
+     - ``make test-kvq`` at latencies 4, 5 and 6.
+   * - X7
+     - A V scale step covers 4 lanes, a quarter of a scale word, not half, so
+       each key-group RAM word takes two writes unless two steps are joined
+       first.
+     - low
+     - Open. The wording must be checked against the RTL.
+     - ``make test-kvq`` with group size 32 and lane maxima that differ per
+       lane and key group.

@@ -258,7 +258,8 @@ unit                contents
 Q and K words wait in the input queue while the row max-abs path computes
 their group scale. The queue is sized from ``GBUF_RD_LATENCY``: the reads in
 flight, 19 cycles of the max-abs path, one group of 8 words and 17 words for
-V words read ahead of their scales (48 words at a latency of 4). The read
+V words read ahead of their scales (48 words at a latency of 4, 49 at the
+built latency of 5). The read
 credit counts the queue and the reads in flight, so the quantizer reads one
 word per cycle at any read latency from 4 to 6.
 
@@ -398,7 +399,7 @@ path                           cycles
 FP32 multiply                  2
 FP32 add                       2
 reciprocal                     13
-global buffer read             4
+global buffer read             5
 FMCU beat to result            12
 ============================== =======
 

@@ -547,10 +547,10 @@ and simulates at about 6,600 cycles per second.
 Target 2
 ~~~~~~~~
 
-Target 2 has been measured with one head only (``CIT_PERF_HEADS=1 make
-perf``, test ``perf_window``), because the 8-head run takes about two hours
-of simulation on a quiet machine and was not made. The model's best member is
-the 1x4x2 group, with 844 KV misses per unit.
+Target 2 is measured with one head (``CIT_PERF_HEADS=1 make perf``, test
+``perf_window``), because the 8-head run takes about two hours of simulation
+on a quiet machine and was not made. The model's best member is the 1x4x2
+group, with 844 KV misses per unit.
 
 =========================== ================ ============================================
 figure                      one head         target
@@ -561,43 +561,66 @@ utilization                 73.00%           at least 80%
 quantizer service           1,349.3 cycles   at most 1,024 cycles per KV tile
 =========================== ================ ============================================
 
-The job is bit-exact and the key sets of its 16,384 query rows match. The
-RTL before the tile manager's drain gave 72.97% and 1,349.9 cycles.
+These figures were taken before the quantizer rework below. The job is
+bit-exact and the key sets of its 16,384 query rows match. PERF2_SENTENCE
 
-The quantizer is not the limit on average. The 844 misses and 256 query
-tiles need 995,328 read cycles of the quantizer in a job of 2,874,126 busy
-cycles, and the port needs as many cycles for their bytes. To find the lost
-cycles we ran smaller grids (``CIT_PERF_GRID_T`` and ``CIT_PERF_GRID_W`` set
-the grid's T and W extents) with a temporary probe bound into the quantizer
-and the top level, which is not in the repository. On a 4x32x32 grid (member
-1x2x4, all four cores) utilization was 89.41% (293,185 busy cycles against
-262,144 MAC cycles per core), bytes were at the minimum and the quantizer
-took 1,215.1 cycles per KV tile. Each core lost about 31,000 cycles:
+The quantizer's service time per KV tile is, for each K or V work item in
+done order, the cycles from the later of its last landed beat and the
+previous item's done to its own done, summed over the job and divided by the
+number of KV tiles. Time spent waiting for data is not counted. The test
+fails when it is above 1,024 cycles, when the utilization is below 80%, or
+when ``PERF_RD`` (less the descriptor fetch) is above 1.15 times the model's
+minimum.
 
-* about 20,000 with no post queued for it. In 70% of these core-cycles the
-  tile manager's oldest post was a fetched tile still waiting for its
-  quantizer done messages, and in 29% no fetch was pending at all.
-* about 10,500 with a post queued that the core's intake had not yet taken.
+Quantizer
+^^^^^^^^^
 
-The MAC dips in 4,096-cycle windows line up with the quantizer's bursts at
-the start of a group, so the fetch latency of a group's first misses is not
-hidden. The tile manager fetches at most four tiles ahead of its posts
-(``PENDING_DEPTH`` in the post stage, four staging slots), which is too
-short to cover a group change. The full grid has about three misses per
-query tile against one here, which fits its lower utilization.
+Before the rework a queued item took 698 cycles for its 512 reads, because a
+V item prepared its scales one lane per cycle before its reads and drained
+the corner turn after them, and the next item waited for both. The quantizer
+now prepares V scales four lanes per step into one of two scale stores while
+the item ahead reads, and the next item takes the read sequencer in the cycle
+of the last read (Microarchitecture, Quantizer). ``make test-kvq`` streams
+K and V items at d = 64 and 128 with every group size and masked rows and
+lanes, at read latencies of 4, 5 and 6, and fails on these service times:
 
-The quantizer figure above 1,024 is a throughput limit, not a start-up
-cost. ``perf_window`` splits the service time of K and V items by whether
-the item's data had landed before the previous item's done: 1,105 queued
-items took 698.0 cycles each and 583 cold items 630.4 cycles each. An item
-reads 512 words, so about 190 cycles of each queued item are spent outside
-its reads. A V item first prepares its scales, 256 steps of one scale per
-cycle, and after its last read writes 16 scale words and 128 lane words
-through the corner turn, and the next item does not start reading until
-then. Two changes are expected to close most of the gap and are not built:
-overlapping an item's write-out and the next item's scale preparation with
-its reads (V scales four lanes at a time take 32 or 64 steps instead of
-256), and fetching further ahead of the posts across a group change.
+===================================== ============ ================= =========
+stream                                new RTL      RTL before rework limit
+===================================== ============ ================= =========
+every tile landed ahead (per KV tile) 1,023.5      1,023.5           1,024
+per queued item                       511.8        not measured      528
+tile landing while the item ahead     1,061.3      1,272.0 (fails)   1,088
+reads (per KV tile)
+===================================== ============ ================= =========
+
+The second stream is the one the job sees, because tiles land just in time.
+A V item whose tile lands after its K item is done costs its start and the K
+item's pipeline tail, and its reads cannot start before its tile has landed,
+so the quantizer alone stays above 1,024 cycles per tile in that case.
+
+Tile manager
+^^^^^^^^^^^^
+
+On a 4x32x32 grid (member 1x2x4, all four cores) utilization was 89.41% and
+each core lost about 31,000 cycles, about 20,000 of them with no post queued,
+mostly while the oldest post waited for its quantizer done messages. We took
+the fetch queue of the post stage as the limit and deepened it from four to
+32 issued fetches. That gave 90.05% on the 4x32x32 grid with the bytes at the
+minimum, but on the full pattern of ``window_244`` a resident tile was posted
+again for the next group before the cores had read its earlier posts, so the
+slot count (at most 7) overflowed and the output was wrong. The queue is back
+at four.
+
+A timed case of the tile manager's unit testbench (``tb_stmu.cpp``, case
+``timed_16x32x32``) models the quantizer, memory and cores by their service
+times and gives 76.5% on the target grid against 73.00% measured. In it the
+residency stage waits for a victim in about 90% of the cycles, with four
+queued fetches or 32: a group's union box (70 tiles for 1x4x2) is larger than
+the 31 KV slots, so next-use replacement mostly evicts a tile posted a few
+visits earlier, and the miss waits until every core has copied it. Keeping
+two slots out of residency (29 entries over 31 slots) removes the wait and
+gives 88.2% in the model at 1.045 times the byte minimum, inside the 1.15
+bound. It is not built (Microarchitecture, Lookahead).
 
 Error bound
 ~~~~~~~~~~~

@@ -71,24 +71,28 @@ repository, with the make target named beside it.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,648 busy cycles), bit-exact, key sets of all 32,768 query rows checked | `make perf` |
-| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.00% (missed), DRAM bytes 1.0000 times the minimum (31,850,496 bytes, compulsory 12,582,912), quantizer 1,349.3 cycles per KV tile (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked; the 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,648 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the global buffer's read latency went from 4 to 5; not rerun in full since. One pass alone (one head, 512 queries) now takes 144,688 busy cycles against 144,859 before (90.59%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
+| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | TARGET2_CELL | `CIT_PERF_HEADS=1 make perf` (perf_window) |
+| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,023.5 with every tile landed ahead, 1,061.3 with each tile landing while the item ahead reads (1,272.0 before the rework) | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 5.99% to 8.06% worst head, 5.6% to 7.2% mean (missed) | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 42 of 42 pass: 26 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight and address wrap among them), 6 windowed, 2 INT8-output and 8 abort tests | `make test-top` |
-| top-level tests, all options 0 | bit-exact | 9 of 9 pass, options_invalid included (windowed and INT8-output descriptors complete invalid and move no data) | `make test-top-minimal` |
+| top-level tests, default build | bit-exact | TOPCOUNT | `make test-top` |
+| top-level tests, all options 0 | bit-exact | 10 of 10 pass, options_invalid and address_range included (windowed and INT8-output descriptors complete invalid and move no data) | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
-| Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both passed before this release's changes to the cores and the tile manager; not rerun | `make perf` |
-| unit tests (FP32 primitives, DMA, global buffer, tile manager, FMCU, RFU, Post, model) | self-checking | all pass | `make test` |
-| formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
-| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 29 of 29 killed (M09 re-pointed at the read-step statement after the DMA drain rewrote its line) | `make mutants` |
-| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.0% of lines and 98.2% of branches, every cover point hit | `make coverage` |
+| Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
+| unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, FMCU, RFU, Post, model) | self-checking | all pass | `make test` |
+| formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
+| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | MUTANTCELL | `make mutants` |
+| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | COVERAGECELL | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 73,843 before, 69,682 after, slack +545.5 ps at WC | `make synth UNIT=cit_fmcu_dpu` |
-| `cit_gbuf` (banks and crossbar) after synthesis | no negative slack at 2,500 ps | +812.7 ps setup at WC, +7.5 ps hold at BC, 103,742 cells, 64 macros, on an earlier version of the RTL | `make synth UNIT=cit_gbuf` |
-| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -81.2 ps setup at WC (missed, 2 endpoints), +26.5 ps hold at BC, 190,259 cells | `make place UNIT=cit_gbuf` |
-| unit timing at 2,500 ps, slow corner | no negative slack | every unit run has positive slack except `cit_gbuf` after placement, see `doc/implementation.rst` | `make synth UNIT=...`, `make place UNIT=...` |
-| layout of `cit_fp32_add` | routed, no DRC, both corners met | met | `make pnr UNIT=cit_fp32_add` |
+| `cit_gbuf` (banks and crossbar with request queues) after synthesis | no negative slack at 2,500 ps | +841.4 ps setup at WC, +7.5 ps hold at BC, 114,187 cells, 64 macros | `make synth UNIT=cit_gbuf` |
+| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -81.2 ps setup at WC (missed, 2 endpoints) on the crossbar before its request queues; not rerun | `make place UNIT=cit_gbuf` |
+| `cit_cmd` after synthesis | no negative slack at 2,500 ps | +202.1 ps setup at WC, +36.2 ps hold at BC, 70,348 cells | `make synth UNIT=cit_cmd` |
+| `cit_fmcu` linked with its eight DPUs, after synthesis | no negative slack at 2,500 ps | +942.9 ps setup at WC, +30.8 ps hold at BC, 657,281 cells | `make synth UNIT=cit_fmcu` |
+| unit timing at 2,500 ps, slow corner | no negative slack | every finished unit run has positive slack except `cit_gbuf` after placement on its old crossbar; the whole block is not timed, see `doc/implementation.rst` | `make synth UNIT=...`, `make synth-part UNIT=...` |
+| layout | routed, no DRC, both corners met | met for `cit_fp32_add` only; `cit_dma` stops in clock-tree synthesis on input hold, and `cit_rfu_rfe` was stopped in detailed route | `make pnr UNIT=...`, `make pnr-table` |
+| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,224 cycles); no other unit run, and the X-reset check did not finish | `make gate-test UNIT=cit_dma` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
 full block is above two million cells.
@@ -101,42 +105,44 @@ with its reason.
 - Target 3 is missed after two attempts. On the input generator fixed in
   the Error bound section, INT4 Q and INT4 V each cost about 4%, so the
   worst head of the built design reaches 8.06% (`make error-bound`; CI
-  reports the miss without failing). The generator was not retuned. The
-  pre-check of exact preparations (Error bound, Smoothing) found none that
-  reaches 3% on every head and configuration. The best combination, a
-  Hadamard rotation of Q and K with Q means per 64-row half, V grouped by
-  its middle and a tile-major token layout, gives 4.26% worst head at d = 64,
-  g = 64 and 3.03% at d = 128, g = 32 (`scripts/precheck_quant.py
-  --smoothing`). The scheme specified in Numerics (7.01% worst head) is not
-  built.
-- Target 2 is missed after two attempts, measured with one head instead of
-  eight because the 8-head run takes about two hours of simulation and was
-  not made: utilization 73.00% against 80% (2,872,687 busy cycles), with the
-  DRAM bytes equal to the model's minimum (`CIT_PERF_HEADS=1 make perf`,
-  perf_window, which fails on this). The quantizer takes 1,349.3 cycles of
-  service per d = 128 KV tile against its budget of 1,024, about 190 cycles
-  per item beyond its 512 reads even when its data is waiting, because a V
-  item's scale preparation and write-out do not overlap the reads. On a
-  4x32x32 grid the cores lose most of their idle cycles waiting for a
-  group's first tiles, because the tile manager fetches at most four tiles
-  ahead of its posts (Verification, Target 2).
-- The full block has not been synthesized. `make synth UNIT=cit_top` does
-  not fit these machines: one flattened core alone held 8.4 GB and took 44
-  minutes to reach ABC, and the block has four. `cit_core` was
-  synthesized with its hierarchy kept instead, and that run was stopped
-  after 2 hours 21 minutes, still in ABC (Implementation, Core), so the
-  paths between units and the operand select into the FMCU's stage-1 flops
-  are untimed. No gate-level test of a synthesized netlist has been run, and
-  only `cit_fp32_add` went through layout.
-- After placement `cit_gbuf` misses setup at the slow corner by 81.2 ps on
-  the combinational path from a quantizer read request through the
-  crossbar's arbitration to a core's read ready (`make place UNIT=cit_gbuf`).
-  A fix that queues every client's requests ahead of the arbitration, so
-  that each ready is a flop, was written and passed the global-buffer unit
-  test and synthesis (+804.7 ps setup at the slow corner), but it moves the
-  read latency from 4 to at least 5 cycles, and its top-level tests, its
-  placement and target 1 on it did not finish in time, so it is not in this
-  release.
+  reports the miss without failing). The generator was not retuned. A
+  Hadamard rotation of Q and K in block fixed point and V coded around its
+  group middle are now specified bit for bit (Numerics, Rotation and V
+  middles) and reviewed (Design review, Review of the rotation and V
+  middles), but not built. Their NumPy pre-check gives 4.38% to 5.65% worst
+  head, so the target stays missed with them, because INT4 V alone costs
+  more than 3% (`python3 scripts/precheck_quant.py --smoothing none
+  rot-qk-fixed+v-group`).
+- TARGET2_LINE
+- The full block has not been timed. `make synth UNIT=cit_top` now
+  synthesizes every distinct unit in its own run with its sub-units as black
+  boxes, links the netlists and times them in OpenSTA, with a timing model
+  per core. Only `cit_fmcu_dpu`, `cit_fmcu` (linked with its eight DPUs, no
+  failing path), `cit_stmu`, `cit_cmd`, `cit_gbuf` and `cit_gbuf_xbar`
+  finished. `cit_rfu`, `cit_pquant`, `cit_post` and `cit_dma` were stopped
+  for memory or time on a machine shared with other builds, so the core and
+  top-level links, the timing-model path and the minimal build have never
+  run, and the paths between units (the KV broadcast to the cores, the
+  scheduler to the RFU and the accumulator, the tile manager's addresses
+  into the DMA) are untimed (Implementation, Whole block).
+- The crossbar fix of `cit_gbuf` (request queues, read latency 5) is built,
+  and `cit_gbuf` keeps +841.4 ps at the slow corner after synthesis, but its
+  placement was not run again, so the last placed figure (-81.2 ps, on the
+  old crossbar) is not yet replaced. The slot allocator's allocation ready
+  still depends combinationally on the tile manager's request and is now
+  the worst path of the unit.
+- No unit passes `make pnr` yet. `cit_dma` stops in clock-tree synthesis,
+  where the resizer reaches its buffer limit on about 1,900 hold
+  violations. They all start at input ports, whose minimum input delay of
+  50 ps is taken from the ideal clock while the receiving flops see the
+  inserted clock tree, so the constraints must budget the launching unit's
+  clock latency. `cit_rfu_rfe` passed clock-tree synthesis and global route
+  with no setup, hold or antenna violation, and was stopped in detailed
+  route. Only `cit_fp32_add` has a finished layout (Implementation, Layout).
+- Gate level: with the synthesized `cit_dma` inside `cit_top`, the smoke
+  test passes bit-exact (`make gate-test UNIT=cit_dma`). No other unit has
+  been run at gate level, and the X-reset check in Icarus did not finish for
+  any unit (Implementation, Gate level).
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
@@ -152,22 +158,17 @@ with its reason.
   passes at 16 trackers in 1,010 seconds at a load average of about 20
   (`make formal-dma_wr_full`, outside `make formal`). The read proof at 32
   trackers did not finish with boolector in 10 minutes, with yices in 4 or
-  with abc pdr in 1,000 seconds. Every property of the DMA and FIFO proofs
-  also runs as a concurrent assertion in the bound checkers at the full
-  sizes. The slot-allocator proof has seven properties
-  without a full twin in `cit_gbuf_checker`: the one-hot pick, the
-  generation and the free decode against the reference model, the one-step
-  update of the generation, a grant shown again once taken, and the slot and
-  generation of a grant after its first cycle (listed in
-  `dv/formal/README.rst`).
-- CI runs longer than the half hour the requirements aim at. A rehearsal of
-  `.ci/run` on a clean clone of this release on the CI machine (8 cores,
-  24 GB) passed in 40 minutes, most of it in the two top-level builds, the
-  42 top-level tests and the 18 top-level mutants (Verification, CI step
-  times).
-- Two style points are open. `rtl/cit_kvq.sv` holds about 745 lines of
-  logic, past the 600 at which a module is split. In the testbench,
-  `dv/tests/top_tests.cpp` checks the per-tag failed-record registers with
-  the same loop in two tests instead of one helper.
-- Addresses wrap modulo 2^40 (Interface, Descriptor). A descriptor whose
-  tensor crosses the top of the address space is not rejected.
+  with abc pdr in 1,000 seconds. Every property of the DMA, FIFO and
+  slot-allocator proofs also runs as a concurrent assertion in the bound
+  checkers at the full sizes.
+- CI_LINE
+- Mutant M38 (the INT8 scale stage's round flag reset to 1) survives
+  `make test-post` and is waived until a test resets Post between a row
+  group and the next fill of its buffer (Verification, Mutants). The
+  quantizer's new units have no mutant rows of their own yet, beyond the
+  rows re-pointed from the lines that moved into them.
+- The quantizer drops a draining tag's landing beats after 16 cycles
+  (`DROP_DELAY`), which assumes a DMA beat is accepted within one grant per
+  client of its bank. With the request queues of the global buffer a beat
+  can wait behind two queued DMA writes on a contested bank. No test has
+  shown it, and the bound has not been proved.
