@@ -562,7 +562,12 @@ quantizer service           1,349.3 cycles   at most 1,024 cycles per KV tile
 =========================== ================ ============================================
 
 These figures were taken before the quantizer rework below. The job is
-bit-exact and the key sets of its 16,384 query rows match. PERF2_SENTENCE
+bit-exact and the key sets of its 16,384 query rows match. On this
+release's RTL the full grid was not measured, because its run did not finish
+in time. A 4x32x32 grid (``CIT_PERF_GRID_T=4``) gives 89.48% (89.41% before),
+the bytes at the minimum and 1,189.0 quantizer cycles per KV tile (1,215.1
+before). Queued items took 576.6 cycles each there, against 511.8 in the
+quantizer's unit test, where no core reads the global buffer.
 
 The quantizer's service time per KV tile is, for each K or V work item in
 done order, the cycles from the later of its last landed beat and the

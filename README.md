@@ -72,7 +72,7 @@ repository, with the make target named beside it.
 | item | requirement | measured | make target |
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,648 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the global buffer's read latency went from 4 to 5; not rerun in full since. One pass alone (one head, 512 queries) now takes 144,688 busy cycles against 144,859 before (90.59%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
-| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | TARGET2_CELL | `CIT_PERF_HEADS=1 make perf` (perf_window) |
+| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`), on the RTL before this release's quantizer rework: 73.00% (missed), DRAM bytes 1.0000 times the minimum (31,850,496 bytes, compulsory 12,582,912), quantizer 1,349.3 cycles per KV tile (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. Not yet measured on this release's RTL; on a 4x32x32 grid it gives 89.48% (89.41% before), bytes at the minimum and 1,189.0 quantizer cycles per KV tile (1,215.1 before). The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,023.5 with every tile landed ahead, 1,061.3 with each tile landing while the item ahead reads (1,272.0 before the rework) | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 5.99% to 8.06% worst head, 5.6% to 7.2% mean (missed) | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
@@ -113,7 +113,22 @@ with its reason.
   head, so the target stays missed with them, because INT4 V alone costs
   more than 3% (`python3 scripts/precheck_quant.py --smoothing none
   rot-qk-fixed+v-group`).
-- TARGET2_LINE
+- Target 2 is missed after three attempts. Its last full-grid figure, with one
+  head on the RTL before this release's quantizer rework, is 73.00% against
+  80%, with the DRAM bytes at the model's minimum (`CIT_PERF_HEADS=1 make
+  perf`, perf_window, which fails on this). The full grid was not measured
+  again on this release's RTL, because its run did not finish in time, and
+  the 8-head run was not made. The quantizer now serves a d = 128 KV tile in
+  1,023.5 cycles when its tiles have landed ahead and 1,061.3 when they land
+  just in time (`make test-kvq`), but in the job it takes 1,189.0 cycles per
+  tile on a 4x32x32 grid, where the cores' reads share its banks, and
+  utilization there is unchanged (89.48%). The main limit is the tile
+  manager's wait for a victim: a group's union box is larger than the 31 KV
+  slots, so a miss waits until every core has copied the tile it replaces.
+  A deeper fetch queue overflowed a slot count in window_244 and was taken
+  out. Keeping two slots out of residency gives 88.2% at 1.045 times the
+  byte minimum in the tile manager's timed unit model, and is not built
+  (Verification, Target 2).
 - The full block has not been timed. `make synth UNIT=cit_top` now
   synthesizes every distinct unit in its own run with its sub-units as black
   boxes, links the netlists and times them in OpenSTA, with a timing model
