@@ -76,14 +76,14 @@ repository, with the make target named beside it.
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,023.5 with every tile landed ahead, 1,061.3 with each tile landing while the item ahead reads (1,272.0 before the rework) | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 5.99% to 8.06% worst head, 5.6% to 7.2% mean (missed) | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | TOPCOUNT | `make test-top` |
+| top-level tests, default build | bit-exact | 43 of 43 pass: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output and 8 abort tests | `make test-top` |
 | top-level tests, all options 0 | bit-exact | 10 of 10 pass, options_invalid and address_range included (windowed and INT8-output descriptors complete invalid and move no data) | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, FMCU, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
-| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | MUTANTCELL | `make mutants` |
-| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | COVERAGECELL | `make coverage` |
+| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 37 rows: the 34 that finished in the last CI rehearsal were killed; M33 and M34 (abort drain, caught by the smoke test after a full rebuild) were still building when it was read and were killed on their first run; M38 is waived with its reason (Verification, Mutants) | `make mutants` |
+| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.0% of lines and 98.1% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 73,843 before, 69,682 after, slack +545.5 ps at WC | `make synth UNIT=cit_fmcu_dpu` |
 | `cit_gbuf` (banks and crossbar with request queues) after synthesis | no negative slack at 2,500 ps | +841.4 ps setup at WC, +7.5 ps hold at BC, 114,187 cells, 64 macros | `make synth UNIT=cit_gbuf` |
@@ -176,7 +176,13 @@ with its reason.
   with abc pdr in 1,000 seconds. Every property of the DMA, FIFO and
   slot-allocator proofs also runs as a concurrent assertion in the bound
   checkers at the full sizes.
-- CI_LINE
+- CI time is not shown at the half hour. The last rehearsal of `.ci/run` on
+  a clean clone of this release shared the machine with two windowed
+  simulations. It passed lint, elaboration, the unit tests, the 53
+  top-level tests of both builds, the 16 proofs and the error-bound report,
+  and coverage after one exclusion was re-pointed to its moved line. Its
+  mutants were still running after 38 minutes, mostly in the two abort-drain
+  rows, whose fault forces a full rebuild of the top-level model.
 - Mutant M38 (the INT8 scale stage's round flag reset to 1) survives
   `make test-post` and is waived until a test resets Post between a row
   group and the next fill of its buffer (Verification, Mutants). The
