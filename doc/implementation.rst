@@ -11,7 +11,8 @@ variables, so a unit is taken through the flow by name.
 
    make synth UNIT=cit_fp32_add                  # synthesis, timed at both corners
    make synth UNIT=cit_top SYN_BUILD=minimal     # top level, all options 0
-   make synth UNIT=cit_top SYNTH_HIERARCHICAL=1  # top level, unit hierarchy kept
+   make -j2 synth UNIT=cit_top                   # parts in parallel, linked and timed in OpenSTA
+   make synth-part UNIT=cit_fmcu_dpu             # one part of the top level, timed alone
    make place UNIT=cit_fmcu_dpu                  # placement only, estimated wires
    make pnr UNIT=cit_fp32_add                    # through detailed route and final report
    make ram-check                                # RAM wrappers against their macro netlists
@@ -155,16 +156,16 @@ the model, because the macro does not define it.
      - 8 ``fakeregfile_64x64``
    * - 32 x 512
      - 1r1w
-     - ``cit_rfu``, ``cit_pquant``, ``cit_post``
+     - ``cit_rfu``, ``cit_pquant``, ``cit_post``, ``cit_kvq_vscale``
      - 8 ``fakeregfile_64x64``
-   * - 48 x 270
+   * - 49 x 270
      - 1r1w
      - ``cit_kvq_wordq``
      - 5 ``fakeregfile_64x64``
-   * - 16 x 512
+   * - 32 x 128
      - 1r1w
      - ``cit_kvq_vscale``
-     - 8 ``fakeregfile_64x64``
+     - flops
    * - 64 x 256
      - 1r1w
      - ``cit_sas_qbuf``
@@ -175,7 +176,7 @@ the model, because the macro does not define it.
      - 4 ``fakeregfile_64x64``
    * - 16 x 256, 128 x 32, 128 x 16, 8 x 512
      - 1r1w
-     - ``cit_kvq``, ``cit_sas_kvbuf``, ``cit_post``, ``cit_rfu_scores``
+     - ``cit_sas_kvbuf``, ``cit_post``, ``cit_rfu_scores``
      - flops
 
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
@@ -225,9 +226,9 @@ produced the row.
      - ``flags_s6`` to ``u_add.magnitude_s1``
      - ``make synth UNIT=cit_rfu_rfe``
    * - ``cit_gbuf_xbar``
-     - 55,678
-     - +844.2
-     - ``accept_enable`` to ``gbuf_core_rd_ready`` (port to port)
+     - 68,275
+     - +1,166.5
+     - ``head_addr_s0`` to ``xbar_bank_row_s0``
      - ``make synth UNIT=cit_gbuf_xbar``
    * - ``cit_dma_agen``
      - 10,080
@@ -245,9 +246,9 @@ produced the row.
      - ``operands_q`` to ``head_product_q``
      - ``make synth UNIT=cit_stmu_agen``
    * - ``cit_cmd``
-     - 16,804
-     - +678.5
-     - ``core_cmd_mac_active`` to ``u_regs.perf_count_q``
+     - 70,348
+     - +202.1
+     - ``dma_cmd_rd_beat`` to ``u_regs.perf_count_q``
      - ``make synth UNIT=cit_cmd``
    * - ``cit_gbuf_bank``
      - 2,562 and 4 macros
@@ -259,6 +260,14 @@ produced the row.
      - +1,545.5
      - ``issue_qbuf_rd_valid`` to a ``fakeregfile_128x64``
      - ``make synth UNIT=cit_sas_qbuf``
+
+The crossbar row is for the request queues described under Global buffer,
+which made every crossbar ready a flop. The ``cit_cmd`` row is for the RTL
+with the descriptor's address range check and with the cores' MAC-active
+bits registered ahead of the performance counter. Before that register the
+unit missed by 11.3 ps on the path from ``core_cmd_mac_active`` into the
+counter's 64-bit add. At +202.1 ps the performance counters keep less than a
+third of the period, so the unit must be checked again after placement.
 
 The scale and dequantization multipliers of ``cit_fmcu_dpu`` are sized to
 their operands (8 by 8 significand bits for the BF16 scale product, 20 by 16
@@ -315,83 +324,255 @@ serves (see Global buffer).
 Whole block
 -----------
 
-``make synth UNIT=cit_top`` is the command that synthesizes and times the
-whole block, and ``SYNTH_HIERARCHICAL=1`` keeps the unit hierarchy so that
-every cell of the timing report is counted against its unit. The command does
-not run to the end on these machines (8 cores and 24 GB, shared by up to eight
-builds). The first two attempts read the RTL of commit 0283dab under a load
-average between 25 and 47.
+One Yosys process cannot take the whole block on these machines (8 cores and
+24 GB, shared by up to eight builds). A flattened core held 8.4 GB and had
+taken 44 minutes to reach technology mapping when it was stopped, and with
+``SYNTH_HIERARCHICAL=1`` the flow still maps every unit in one process, where
+ABC was still working on one core after 2 hours 21 minutes.
+``make synth UNIT=cit_top`` therefore times the block the way a hierarchical
+sign-off does:
+
+* Every distinct unit, called a part here, is synthesized once in its own
+  run of the flow, with ``syn/config.mk`` and ``syn/constraints.sdc``. The
+  parts below it are black boxes (the flow's ``SYNTH_BLACKBOXES``), so
+  ``cit_fmcu``, ``cit_core`` and ``cit_top`` are synthesized with their own
+  logic only.
+* A part that a build option reaches is synthesized once per build, with the
+  values that its parent passes in that build. Every other part is
+  synthesized once for both builds.
+* Each part netlist is timed alone against the port budget of the SDC, with
+  its black boxes left open.
+* The part netlists are linked into one hierarchical netlist and timed in
+  OpenSTA (``syn/link.tcl``), setup at WC and hold at BC, with the clock,
+  port delays, drive and load of the SDC.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Stopped after
-     - Resident memory
-     - Where it stopped
-   * - ``make synth UNIT=cit_top SYN_CORES=2``
-     - 20 minutes
-     - 2.6 GB
-     - Yosys' coarse passes (FSM extraction)
-   * - ``make synth UNIT=cit_top SYN_CORES=2 SYNTH_HIERARCHICAL=1``
-     - 66 minutes
-     - 0.4 GB
-     - Yosys' coarse passes (resource sharing), first of two
+   * - Part
+     - Black boxes
+     - Synthesized
+     - Instances in ``cit_top``
+   * - ``cit_fmcu_dpu``
+     - none
+     - once
+     - 32
+   * - ``cit_fmcu``
+     - ``cit_fmcu_dpu``
+     - once
+     - 4
+   * - ``cit_rfu``
+     - none
+     - per build (``HAS_SKIP``)
+     - 4
+   * - ``cit_post``
+     - none
+     - per build (``HAS_INT8OUT``)
+     - 4
+   * - ``cit_sas``, ``cit_pquant``
+     - none
+     - once
+     - 4
+   * - ``cit_core``
+     - ``cit_fmcu``, ``cit_rfu``, ``cit_post``, ``cit_sas``, ``cit_pquant``
+     - per build (``HAS_SKIP``, ``HAS_INT8OUT``)
+     - 4
+   * - ``cit_gbuf``, ``cit_kvq``, ``cit_dma``
+     - none
+     - once
+     - 1
+   * - ``cit_stmu``
+     - none
+     - per build (``HAS_STA``)
+     - 1
+   * - ``cit_cmd``
+     - none
+     - per build (all three options)
+     - 1
+   * - ``cit_top``
+     - the six units
+     - per build
+     - 1
 
-A single core shows why the whole block is out of reach. Its flat synthesis
-(see Core) took 44 minutes to reach technology mapping and held 8.4 GB when it
-was stopped there. The block holds four such cores beside the global buffer,
-the quantizer, the DMA and the tile manager, so one Yosys process for it would
-need about four times that memory, more than the 24 GB of the machine. The
-hierarchical mode of the flow still maps the whole design in one process. We
-therefore
-time the two largest units, ``cit_core`` and ``cit_gbuf``, whole, each from
-the same configuration and constraints as every other run.
-``make synth UNIT=cit_top SYN_BUILD=minimal`` was not started.
+The parts are independent make prerequisites, largest first, so
+``make -j2 synth UNIT=cit_top`` runs two of them at a time.
+``make synth-part UNIT=<part>`` runs one. A part works in
+``$(BUILD)/syn/parts/<build>/<part>/``, where the build is ``common`` for a
+part that is the same in both builds, and leaves ``synth.log`` and
+``timing.log`` there. A linked run writes ``link_timing.log`` and
+``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give the
+cells and macros of every part, the worst setup and hold slack at each
+corner, the worst path into and out of every part, the ten worst setup
+endpoints at WC with their full paths, the ten worst hold endpoints at BC and
+every failing setup endpoint at WC.
 
-The SAT-based resource sharing pass of Yosys is skipped for ``cit_core`` and
-``cit_top`` (``SYNTH_NOSHARE_UNITS`` in ``syn/config.mk``). The first core run
-was still in that pass after 6 minutes, and the hierarchical top-level run
-stopped in it. Skipping it can only cost the area of operators that would
-have been shared.
+The timing is taken before placement, and three things follow from that:
 
-Core
+* Only data pins are timed. The reset nets are not buffered yet, so the
+  reset port is a false path and recovery and removal checks are off, as in
+  the report of a single unit.
+* Clocks are ideal and wires carry no load. A net between two parts is not
+  buffered across the boundary, so its driver sees every pin that it reaches.
+* OpenSTA reads no parameter values on an instance, so they are removed from
+  the netlists before linking (``linked.v`` beside each ``netlist.v``). Each
+  part was synthesized with the values on its instances, except
+  ``CORE_ID`` of ``cit_core``, which its logic does not use.
+
+The whole netlist does not fit in the memory of these machines.
+``make synth UNIT=cit_fmcu`` links one FMCU (657,281 cells) and peaked at
+3.3 GB in OpenSTA. The four FMCUs alone hold 2.6 million cells, so the block
+would need more than 13 GB, while the free memory of the machine stayed
+between 0 and 9 GB during these runs. ``make synth UNIT=cit_top`` therefore
+links and times one core on its own (``make synth UNIT=cit_core``), writes a
+timing model of the core's ports at each corner with ``write_timing_model``,
+and times ``cit_top`` with four instances of that model. Paths inside a core
+are timed in the core run and paths between a core and the other units in
+the top run. ``SYN_MODEL_PARTS=`` links the whole netlist instead.
+
+Runs
 ~~~~
 
-``make synth UNIT=cit_core`` takes one core whole, with its scheduler and
-buffers, the eight dot-product units, the softmax unit, the P quantizer and
-Post. The runs below read the current RTL on two cores under a load average
-between 17 and 34.
+Every run below read the RTL of commit 555b9c3 on the default build, under a
+load average between 30 and 45 and with the free memory of the machine at
+times below 1 GB. Times are wall clock on two cores, memory is the peak
+resident size of Yosys.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Time
-     - Peak resident memory
+   * - Part
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Time, memory
+     - Target
+   * - ``cit_fmcu_dpu``
+     - 69,682
+     - +545.5
+     - +35.3
+     - +1,305.6
+     - +30.8
+     - 14 min 21 s, 0.5 GB
+     - ``make synth-part UNIT=cit_fmcu_dpu``
+   * - ``cit_fmcu``, own logic
+     - 99,825
+     - +1,654.6
+     - +40.6
+     - +1,834.5
+     - +44.1
+     - 3 min 56 s, 0.4 GB
+     - ``make synth-part UNIT=cit_fmcu``
+   * - ``cit_stmu`` (default)
+     - 150,273
+     - +635.3
+     - +64.5
+     - +1,102.7
+     - +34.8
+     - 42 min, 0.7 GB
+     - ``make synth-part UNIT=cit_stmu``
+   * - ``cit_cmd`` (default)
+     - 54,884
+     - +154.0
+     - +48.3
+     - +1,133.9
+     - +36.2
+     - 8 min 55 s, 0.7 GB
+     - ``make synth-part UNIT=cit_cmd``
+
+None of these parts has a macro. The ``cit_fmcu_dpu`` figures match its unit
+run under Synthesis results. Timed alone, its worst path starts at a stage-1
+operand port with the 500 ps input budget. The worst paths of ``cit_stmu``
+run from the ``cmd_unit_drain`` port into the held-slot and drain flops
+(``slot_held_q``, ``drain_op``). Its address pipeline is not among its ten
+worst setup endpoints, so it keeps more than +652.4 ps at WC. The worst path
+of ``cit_cmd`` runs from the ``core_cmd_mac_active`` port into the
+performance counter ``u_regs.perf_count_q``. It keeps only +154.0 ps against
+the 500 ps input budget, less than a third of the period, so it must be
+checked again after placement.
+
+``make synth UNIT=cit_fmcu`` links the FMCU with its eight DPUs (657,281
+cells, no macros) and times it in 12 minutes at a peak of 3.3 GB in OpenSTA.
+No setup endpoint fails at WC. Here the stage-1
+operands of each DPU come from the select flops of ``cit_fmcu`` and no longer
+from a port with a 500 ps budget.
+
+.. list-table:: ``make synth UNIT=cit_fmcu``
+   :header-rows: 1
+
+   * - Check
+     - WC
+     - BC
+   * - Worst setup slack (ps)
+     - +942.9
+     - +1,753.4
+   * - Worst hold slack (ps)
+     - +40.6
+     - +30.8
+
+The worst setup path starts at a select flop of ``cit_fmcu``
+(``g_dpu[0].wide_s1[613]``) and runs through a lane multiplier and the part
+sum of DPU 0 into ``part_s2[127]``, with 1,537.6 ps of logic and no net
+above a fanout of 9. The ten worst setup endpoints at WC are that flop in all
+eight DPUs (+942.9 ps) and ``term_s7[85]`` of DPUs 0 and 1 (+943.9 ps), so
+the eight copies time alike. The ten worst hold endpoints at BC are the
+``control_q`` flops of DPU 0 (+30.8 ps).
+
+.. list-table:: Paths across the DPU boundary, ``make synth UNIT=cit_fmcu``
+   :header-rows: 1
+
+   * - Crossing
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``cit_fmcu`` select flops into the DPUs
+     - +942.9
+     - +38.7
+   * - DPU results to the ``fmcu_rfu_result`` port
+     - +1,895.5
+     - +65.5
+
+What did not finish
+~~~~~~~~~~~~~~~~~~~
+
+The free memory of the machine fell to between 0 and 1.3 GB three times
+during these runs. Each time we stopped parts of our own, and the parts
+below did not finish in the time available.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part or run
      - State
-   * - ``make synth UNIT=cit_core SYN_CORES=2`` with resource sharing
-     - 12 minutes
-     - 2.7 GB
-     - stopped in the resource sharing pass
-   * - ``make synth UNIT=cit_core SYN_CORES=2``
-     - 62 minutes
-     - 8.4 GB
-     - stopped 17 minutes into ABC, when the free memory of the machine fell
-       under 3 GB
-   * - ``make synth UNIT=cit_core SYN_CORES=2 SYNTH_HIERARCHICAL=1``
-     - 2 h 21 min, stopped
-     - 4.0 GB before ABC
-     - stopped in ABC (one unit at a time), at the Post unit of the core
+   * - ``cit_sas``
+     - fails in the flow's ``check -assert`` after 18 minutes, see below
+   * - ``cit_rfu`` (default)
+     - stopped after 1 hour 18 minutes in ABC, at 1.7 GB, when the free
+       memory fell to zero
+   * - ``cit_pquant``
+     - stopped twice for memory, the first time in ABC
+   * - ``cit_post`` (default)
+     - stopped once for memory before ABC, restarted, and still in Yosys'
+       coarse passes when this was written
+   * - ``cit_dma``
+     - started after ``cit_cmd``, not finished when this was written
+   * - ``cit_gbuf``, ``cit_kvq``, ``cit_core`` and ``cit_top`` own logic
+     - not started
+   * - every part of the minimal build
+     - not started
+   * - ``make synth UNIT=cit_core``, its timing model, and
+       ``make synth UNIT=cit_top`` for either build
+     - not run, because their parts are missing
 
-The hierarchical run finished its resource sharing pass, which works unit by
-unit there, within 3 minutes, and it keeps the units apart through technology
-mapping, so ABC maps one unit at a time. It reached flop mapping in 25 minutes, against 44 minutes for the flat
-run to reach ABC.
-
-The hierarchical run was stopped after 2 hours 21 minutes, still in ABC, so
-the core has no timed netlist, and no cell counts per unit, slack or worst
-paths are given for it.
+``cit_sas`` could not be synthesized on commit 555b9c3. In ``cit_sas_flow``
+the reset branch of ``flow_dispatch_p_row_groups`` loaded the input
+``dispatch_flow_p_claim_row_group``, which is not a constant, so Yosys
+inferred eight flops with an asynchronous load (``$_ALDFFE_PNP_``). ASAP7 has
+no such cell, and the flow stopped at ``check -assert`` with 8 unmapped cells.
+The counter now resets to zero. No PV dispatch reads it before the first P
+claim of its parity loads it, and every top-level test passes on the change.
+``cit_sas`` has not been synthesized again since. ``make elab`` did not
+catch this, because it checks for latches and not for asynchronous loads.
 
 Global buffer
 ~~~~~~~~~~~~~
@@ -545,58 +726,308 @@ removal by +108.0 ps.
 Open timing paths
 -----------------
 
-One timed path misses 2,500 ps at the slow corner, the read-request to
-read-ready path of the global buffer after placement (-81.2 ps, above). It
-is not fixed. The fix is in the RTL: register the crossbar's grant, so that a
-read ready depends only on flops and the requester's own valid, at the cost
-of one cycle of read latency, which changes the core's read pipeline and
-needs target 1 measured again. No timing exception is set. The following
-paths are not yet timed and stay open:
+The last placement of the global buffer (-81.2 ps at WC, above) missed on
+the combinational path from a quantizer read request through the crossbar's
+arbitration to a core's read ready. The crossbar now queues every client's
+requests ahead of the arbitration, so every crossbar ready is a flop, and the
+read latency went from 4 to 5 cycles (Microarchitecture, Global buffer).
+After synthesis ``cit_gbuf`` keeps +841.4 ps of setup at WC and +7.5 ps of
+hold at BC with 114,187 cells and 64 macros (``make synth UNIT=cit_gbuf``),
+and no crossbar path is among its ten worst. Its placement has not been run
+again, so the fix is not yet confirmed with wires. The slot allocator's
+``gbuf_stmu_alloc_ready`` still depends combinationally on
+``stmu_gbuf_alloc_class`` and ``stmu_gbuf_grant_ready``, and is now the
+worst path of the unit. No timing exception is set.
 
-* Every path of ``cit_top`` that crosses a unit boundary. The port budget of
-  a fifth of the period on each side is an assumption until the whole block
-  is timed. This includes the broadcast of a KV word from the global buffer
-  to the four cores.
-* Inside ``cit_core``, until its run finishes: the QK/PV operand select into
-  the stage-1 flops of ``cit_fmcu`` (8 units of 128 lanes), and the paths
-  between ``cit_sas``, ``cit_rfu`` and the output accumulator.
+The operand select of ``cit_fmcu`` is now timed. The QK/PV select from the
+scheduler's beat into the stage-1 flops of all 8 x 128 lanes keeps
++1,654.6 ps at WC against the 500 ps input budget
+(``make synth-part UNIT=cit_fmcu``), and the stage-1 flops into the
+multipliers of the eight DPUs keep +942.9 ps (``make synth UNIT=cit_fmcu``). The
+following paths are still untimed, because the parts on them did not finish
+synthesis (see Whole block):
+
+* The beat from ``cit_sas`` into that select, which is timed only against
+  the port budget.
+* Every path of ``cit_top`` that crosses a unit boundary, the broadcast of a
+  KV word from the global buffer to the four cores among them.
+* The paths between ``cit_sas``, ``cit_rfu`` and the output accumulator.
+* The address pipeline of ``cit_stmu`` into ``cit_dma``. Inside
+  ``cit_stmu`` it keeps more than +652.4 ps at WC
+  (``make synth-part UNIT=cit_stmu``).
 
 Layout
 ------
 
-``make pnr UNIT=cit_fp32_add`` takes the adder from synthesis to the final
-report in about nine minutes on two cores. The core is 730 um\ :sup:`2` at
-40% utilization. The router finishes with every net routed, no DRC violation
-and no antenna violation. Timing is read from the extracted parasitics with
-propagated clocks.
+``make pnr`` takes the units of ``cit_top`` one at a time through the flow to
+the final report, from the same ``syn/config.mk`` and ``syn/constraints.sdc``
+as every other run, and then prints one table of all of them. The list of runs
+is ``PNR_RUNS`` in ``syn/signoff.mk``. ``UNIT=`` (and ``SYN_BUILD=minimal``)
+runs one entry, and ``make pnr-table`` prints the table again without running
+the flow.
+
+.. code-block:: text
+
+   make pnr                                       # every run of PNR_RUNS, then the table
+   make pnr UNIT=cit_rfu_rfe SYN_BUILD=minimal    # one run and its row
+   make pnr-table                                 # table of the runs already made
+
+A run passes when every net is routed, the router reports no DRC violation,
+and neither setup nor hold slack is negative at WC or at BC, at 2,500 ps with
+the port delays of Constraints. ``syn/pnr_table.py`` reads each run folder:
+the ``SUMMARY`` lines of ``pnr_timing.log`` (the report of the final stage with
+extracted parasitics and propagated clocks), ``5_route_drc.rpt``, the net
+count and the unrouted nets of the detailed route, and the elapsed time and
+peak memory of every step log. A missing report or a ``SUMMARY`` line it cannot
+read fails the row. A run without a final report is listed with the step where
+it stopped and that step's first error.
+
+Sizes
+~~~~~
+
+The sizes of the units are local parameters of ``cit_pkg`` (lanes, DPUs,
+banks, trackers and buffer depths), shared by every unit. No unit has a
+parameter that reduces it. Their only parameters are the build options
+(``HAS_STA``, ``HAS_SKIP``, ``HAS_INT8OUT``) and the dispatch order of
+``cit_sas``. A unit past 40,000 cells is therefore laid out by its largest
+parts. A unit whose build option changes its logic is laid out in both builds,
+with the option set to 0 for the minimal build.
 
 .. list-table::
    :header-rows: 1
 
-   * - Check
-     - WC
-     - BC
-   * - Worst setup slack (ps)
-     - +488.5
-     - +1,318.9
-   * - Worst hold slack (ps)
-     - +39.8
-     - +40.9
+   * - Unit
+     - Cells at synthesis
+     - Laid out as
+   * - ``cit_dma``
+     - 31,051
+     - whole
+   * - ``cit_rfu``
+     - more than 249,000 (17 ``cit_rfu_rfe`` of 14,662, one of them in the
+       rescale path)
+     - ``cit_rfu_rfe`` in both builds, ``cit_rfu_rowsum``
+   * - ``cit_pquant``
+     - not measured, holds ``cit_recip`` (23,960) and two ``cit_fp32_mul``
+       (4,845 each)
+     - ``cit_recip``, ``cit_fp32_mul``
+   * - ``cit_post``
+     - not measured, holds two ``cit_recip``
+     - ``cit_post_recip``, ``cit_post_scale`` (default build only, because
+       the minimal build removes it)
+   * - ``cit_fmcu_dpu``
+     - 69,682
+     - ``cit_fp32_add``. The 128 lane multipliers and the sum tree are written
+       in the unit itself, so it has no other part.
+   * - ``cit_sas``
+     - not measured
+     - whole
+   * - ``cit_cmd``
+     - 16,804
+     - whole, both builds
+   * - ``cit_stmu``
+     - not measured
+     - whole, both builds
+   * - ``cit_kvq``
+     - not measured, ``cit_kvq_lane`` alone is 48,829
+     - whole. It is past 40,000 cells, and ``cit_kvq_lane`` can be laid out
+       with fewer lanes through its ``LANE_COUNT`` parameter once the unit's
+       RTL is settled.
+   * - ``cit_gbuf``
+     - 103,742 and 64 macros
+     - ``cit_gbuf_bank``, ``cit_gbuf_slots``. The crossbar cannot be placed
+       alone (Global buffer).
 
-The worst setup path is the same as after synthesis (``b`` to
-``magnitude_s1``). Its logic grows from 1,140 ps to about 1,560 ps with wires
-and buffering, so a unit that keeps a third of the period at synthesis is
-safe, and one with less must be checked after placement.
+Results
+~~~~~~~
+
+The table is the output of ``make pnr-table`` when the runs were stopped,
+on 8 cores shared with seven other builds at a load average between 18 and
+47. Each layout ran with ``SYN_CORES=4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Size
+     - Cells at synthesis
+     - Nets routed, unrouted
+     - DRC
+     - WNS WC (ps)
+     - WHS BC (ps)
+     - Time (min)
+     - Memory (GB)
+     - Result
+   * - ``cit_dma``
+     - default
+     - whole
+     - 31,051
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 15
+     - 0.9
+     - fail, stopped in the clock tree step (``RSZ-0060``, see below)
+   * - ``cit_rfu_rfe``
+     - default
+     - part of ``cit_rfu``
+     - 14,662
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 105
+     - 0.7
+     - fail, no final report, still in detailed route when the runs were
+       stopped
+   * - ``cit_rfu_rfe``
+     - minimal
+     - part of ``cit_rfu``
+     - 14,455
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 51
+     - 0.6
+     - fail, no final report, stopped in global route
+
+The clock tree step of ``cit_rfu_rfe`` found 145 endpoints with hold
+violations in each build and repaired them with 592 buffers (default) and
+642 buffers (minimal), so that unit is not held up by the problem described
+below. After global route the default build had no setup
+or hold violation on global-route parasitics and no antenna violation. The time and
+memory columns count the finished steps only. The detailed route of the
+default build had reached 30% of its first iteration and 3.6 GB, and the
+minimal build had reached global route, when both runs were stopped.
+
+``cit_recip`` was started and stopped in synthesis to free memory for the
+gate-level build. The other runs of ``PNR_RUNS`` (``cit_fp32_add``,
+``cit_fp32_mul``, ``cit_rfu_rowsum``, ``cit_post_scale``, ``cit_post_recip``,
+``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq``, ``cit_gbuf_bank`` and
+``cit_gbuf_slots``) were not started, and ``make pnr`` fails on each of them
+with "not run". No unit has passed ``make pnr`` yet.
+
+Hold at the clock tree
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cit_dma`` stopped in the clock tree step. After the tree was built,
+``repair_timing`` found 1,928 endpoints with hold violations, the worst
+-228.7 ps at the reset pin of ``u_wr.u_id_pool``, the others at the data
+inputs of the flops that register the unit's requests and queue entries
+(``u_agen.request_q``, ``u_wr.u_w_queue``, ``u_rd.u_r_queue``). It inserted
+6,831 hold buffers, reached the resizer's limit on inserted buffers and
+stopped with ``RSZ-0060`` at -128.6 ps. No setup violation
+was found.
+
+Every one of these paths starts at an input port. The constraints launch an
+input at the ideal clock edge plus its minimum delay of 50 ps, while the
+capturing flop sees the clock through the propagated tree of five buffer
+levels. Inside ``cit_top`` the launching flop of the neighbouring unit sits
+behind the same tree, so the violation is an artefact of timing the unit
+alone. It is fixed in the constraints, not in the flow, for example by
+referring the port delays to a virtual clock whose source latency equals the
+insertion delay (a latency without ``-source`` is dropped after the clock
+tree). The constraints are shared by every run and were not changed here, so
+every unit with wide registered inputs will stop in the same way until then.
+
+Earlier result
+~~~~~~~~~~~~~~
+
+``make pnr UNIT=cit_fp32_add`` took the adder from synthesis to the final
+report in about nine minutes on two cores, in a core of 730 um\ :sup:`2` at
+40% utilization, with every net routed, no DRC violation and no antenna
+violation. Its worst setup slack was +488.5 ps at WC and +1,318.9 ps at BC,
+and its worst hold slack +39.8 ps at WC and +40.9 ps at BC. The worst setup
+path is the same as after synthesis (``b`` to ``magnitude_s1``). Its logic
+grows from 1,140 ps to about 1,560 ps with wires and buffering, so a unit
+that keeps a third of the period at synthesis is safe, and one with less must
+be checked after placement.
+
+Gate level
+----------
+
+The whole block cannot be synthesized here (Whole block), so the gate-level
+checks run on ``cit_top`` with one unit replaced by its synthesized netlist
+and every other unit as RTL. The netlist is the flat ``1_2_yosys.v`` of the
+flow run in ``$(BUILD)/syn/<unit>_<build>/``, and ``make gate`` synthesizes
+the unit first if it is missing. The cells are simulated with the ASAP7
+models (``*RVT*.v`` and ``empty.v`` of the platform's ``verilog/stdcell``) and
+the macros with ``syn/fakeram_models.v``. The bound checker of the unit is
+left out, because it refers to RTL names that the netlist no longer has.
+Every instance of the unit uses the netlist, four of them for a core unit.
+
+The netlist has no parameters, but the RTL around it still sets the unit's
+build options, so a copy of it declares each option with the value it was
+synthesized with.
+
+.. code-block:: text
+
+   make gate UNIT=cit_dma          # both checks below
+   make gate-test UNIT=cit_dma     # top-level test smoke through the C++ harness
+   make gate-reset UNIT=cit_dma    # reset from an all-X start in Icarus
+   make gate                       # both checks for every unit of GATE_UNITS
+
+``gate-test`` builds the harness with Verilator as ``make test-top`` does,
+with random initial values, and runs test smoke (``GATE_TEST``), the smallest
+dense job, bit-exact against the model.
+
+``gate-reset`` needs Icarus, which does not read the RTL. Yosys writes the
+rest of ``cit_top`` as plain Verilog with the unit as a black box, and
+Icarus simulates it with ``dv/gate/cit_gate_reset_tb.sv``. Every flop, RAM
+word and input starts at X. The testbench drives ``rst_n`` low and every
+input to idle, holds reset for 16 cycles, releases it and runs 64 more
+cycles. From the fifth cycle of reset onwards it checks that the AXI4-Lite
+ready and valid outputs, the AXI4 valid, ready and ``m_axi_wlast`` outputs
+and ``irq`` are 0 or 1 at every cycle. Address, ID, length and response
+fields are checked only while their valid is high.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit at gate level
+     - Cells
+     - ``make gate-test UNIT=...`` (smoke)
+     - ``make gate-reset UNIT=...``
+   * - ``cit_dma``
+     - 31,051
+     - pass, bit-exact, 12,224 cycles in 101.8 s
+     - not finished
+
+The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took about
+90 minutes at a load average above 40 (``TOP_BUILD_JOBS=2``), and the
+harness ran at 120 cycles per second.
+
+No other unit was run at gate level, because their netlists were not ready.
+``cit_pquant`` and ``cit_post`` were still in technology mapping after about
+40 minutes and were stopped when the free memory of the machine fell under
+1 GB, and ``cit_rfu``, ``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and
+``cit_gbuf`` were not synthesized for it.
+
+``make gate-reset UNIT=cit_dma`` was started but had not finished when the
+runs were stopped, so no unit has been through the reset check. Its Yosys
+step is the slow part. Written flat, the rest of ``cit_top`` is 155 MB of
+Verilog, which took Yosys 3 minutes 40 seconds and 2.4 GB. In a first trial
+Icarus, given that file with a port-only stand-in for ``cit_pquant``, held
+3.6 GB and had not finished elaborating after 19 minutes, and it was stopped
+because the machine had less than 1 GB free. The target now keeps the
+hierarchy (``--keep-hierarchy``), but slang names every instance after its
+path, so each core and each repeated unit is still written out once per
+instance. The file is then 76 MB, and Icarus held 3.4 GB after 6 minutes of
+elaboration when the runs were stopped.
 
 Not run
 -------
 
-* ``make synth UNIT=cit_top`` does not run to the end here, as described
-  under Whole block, and ``make synth UNIT=cit_top SYN_BUILD=minimal`` was
-  not run. The top level elaborates, and no array of more than 4,096 bits is
-  left outside the RAM wrappers.
-* ``make synth UNIT=cit_core SYNTH_HIERARCHICAL=1`` was stopped in ABC
-  after 2 hours 21 minutes, as described under Core.
+* ``make synth UNIT=cit_top`` did not run to the end for either build. Of
+  its parts, ``cit_fmcu_dpu``, ``cit_fmcu``, ``cit_stmu`` and ``cit_cmd`` were
+  synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
+  stopped or not started (Whole block, What did not finish). The top level elaborates, and
+  no array of more than 4,096 bits is left outside the RAM wrappers.
 * Layout was run for ``cit_fp32_add`` only. ``cit_fmcu_dpu`` and ``cit_cmd``
   were placed. The clock tree of ``cit_fmcu_dpu`` was built only for its
   earlier version.

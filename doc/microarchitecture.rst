@@ -31,11 +31,45 @@ Global buffer
 
 The global buffer holds 16,384 words of 256 bits in 16 single-port banks,
 interleaved by word (bank = address bits [3:0]). Seven clients request words:
-DMA landing writes, quantizer reads and writes, and one read port per core. A
-request is granted when it wins its bank, and read data returns exactly
-``GBUF_RD_LATENCY`` (4) cycles after the grant, so each client sees its
-responses in order. Arbitration per bank is round robin, and reads of one word
-by several cores in one cycle share one bank access.
+DMA landing writes, quantizer reads and writes, and one read port per core.
+
+Each client has a request queue of ``GBUF_REQ_DEPTH`` (2) entries in front of
+the bank arbitration. Its ready is a flop that is high while the queue has
+room, so no path runs from a request input to a ready output. A request that
+is accepted competes for its bank from the next cycle on, at the head of its
+queue. A client that is granted every cycle keeps one entry queued and sees
+its ready stay high.
+
+* The quantizer's read head always wins its bank, so its data returns exactly
+  ``GBUF_RD_LATENCY`` (5) cycles after the request handshake: one cycle in the
+  queue and four from the grant. Its ready drops for one cycle after it took a
+  bank that another head also asked for, so the other clients get a contested
+  bank at least every other cycle.
+* The other six clients share each bank by round robin. Reads of one word by
+  several cores in one cycle share one bank access.
+* A core's data returns in request order, marked by ``gbuf_core_rdata_valid``,
+  no earlier than ``GBUF_RD_LATENCY`` cycles after the handshake and later when
+  its head waits for the bank. The intake keeps the slot offset of each read
+  in flight in a return FIFO of ``GBUF_REQ_DEPTH + GBUF_RD_LATENCY + 1`` (8)
+  entries and issues a read only while that FIFO has room.
+
+Requests that meet on one word follow these rules:
+
+* A read returns every write of its word that was accepted in an earlier
+  cycle. A write accepted in the same cycle as the read or later, before the
+  read data returns, may or may not be seen.
+* A core read waits at the head of its queue while an older write of its word
+  is still queued. It counts the writes queued ahead of it when it is
+  accepted, so later writes never hold it back.
+* The quantizer's read cannot wait, so the youngest queued write of its word
+  is forwarded to its read data instead of the bank word.
+* Writes of one word by the DMA and by the quantizer may land in either order
+  while both are queued. They never meet in a job, because the DMA writes
+  only staging slots and the quantizer only Q and KV slots.
+
+The landing snoop of the quantizer counts a DMA beat when the buffer accepts
+it, which can be before the beat is written to its bank. A quantizer read of
+that word is still served correctly by the forwarding rule above.
 
 The buffer is cut into slots:
 
@@ -157,6 +191,121 @@ Once the tag is settled (see Abort drain), every slot still recorded for it
 is released with its generation, one per cycle at the lowest priority of the
 slot port, and its residency entries are emptied.
 
+Lookahead
+~~~~~~~~~
+
+How far fetches run ahead of the cores is bounded by the KV slots and the
+staging slots more than by the post stage's queue of four issued fetches. A fetch takes two staging slots and the
+quantizer frees them as it reads, so at most two fetches are landing or
+queued at the quantizer. The KV slots set the tighter bound. A group's union
+box is larger than the 31 KV slots on the target shape (70 tiles for the
+1x4x2 group), so optimal replacement keeps evicting tiles of the current
+group, and the tile whose next use is latest is mostly one that was posted a
+few visits earlier. The miss then waits until every core has copied that
+tile, and the fetch only starts after that.
+
+We measured this with the timed case of the tile manager's unit testbench,
+in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
+plus one beat per cycle, and each core 1,024 cycles per query half served,
+with two local K and V buffers. On the 16x32x32 target grid (one head) the
+residency stage waits for a victim in about 90% of the cycles, with a queue
+of four issued fetches or of 32. The deeper queue alone does not change the
+estimate. Choosing an idle victim among the tiles that are never used again
+raised it from 76.5% to 78.5% (79.3% to 81.4% with the quantizer at 512
+cycles per item) with the bytes at the optimal replay, but that change made
+the slot count overflow in ``window_244`` as well, so it is not built.
+
+The queue is kept at four. With 32 entries a resident tile can be posted
+again for the next group before the cores have read its previous posts, and
+the slot count, which holds at most 7, overflowed in the ``window_244`` test.
+A deeper queue needs a hit to wait until its slot count is zero, or a wider
+count in the global buffer. The victim waits were counted by a
+probe bound into the residency stage for these runs, which is not kept.
+
+The wait goes away only if the residency stage keeps fewer entries than there
+are KV slots, so that a miss takes a free slot while its victim is still
+being read. The release can then go out as soon as the victim's posts are
+counted, because the global buffer frees a released slot only when its count
+reaches zero. In the same timed case, 29 entries over the 31 slots give
+88.2% (90.5% with the faster quantizer) at 1.045 times the byte minimum,
+which is computed for 31 slots. This is not built. It reads more than the byte
+minimum, which target 2 allows up to 1.15 times, and it changes how the
+residency stage and the byte minimum share ``NUM_KV_SLOTS``.
+
+Quantizer
+---------
+
+The quantizer (``cit_kvq``) reads each staging tile once, 512 words in row
+order, and writes the quantized tile and its scales to the Q or KV slot.
+Work items run in order. The next item takes over the read sequencer in the
+cycle of the last read of the one before it, so a queued item costs its 512
+reads and the write-out of one item runs under the reads of the next.
+
+=================== ==========================================================
+unit                contents
+=================== ==========================================================
+``cit_kvq_work``    work queue, landing snoop (``cit_kvq_land``), preparation
+                    stage, drops by job tag, staging release, drained flags
+``cit_kvq_vscale``  V scales and inverse scales, two scale stores
+``cit_kvq_read``    read sequencer, item table, read return and masking
+``cit_kvq_match``   row max-abs path (``cit_kvq_rowmax``), its scale queue and
+                    the input queue (``cit_kvq_wordq``)
+``cit_kvq_quant``   quantizer lanes (``cit_kvq_lane``), Q and K packing
+                    (``cit_kvq_pack``)
+``cit_kvq_write``   V corner turn (``cit_kvq_turn``), write arbiter, done
+=================== ==========================================================
+
+Q and K words wait in the input queue while the row max-abs path computes
+their group scale. The queue is sized from ``GBUF_RD_LATENCY``: the reads in
+flight, 19 cycles of the max-abs path, one group of 8 words and 17 words for
+V words read ahead of their scales (48 words at a latency of 4, 49 at the
+built latency of 5). The read
+credit counts the queue and the reads in flight, so the quantizer reads one
+word per cycle at any read latency from 4 to 6.
+
+V scales
+~~~~~~~~
+
+V scales come from the per-lane maxima gathered from the landing stream.
+A V item starts its scales in the preparation stage once its tile has landed
+and a scale store is free, normally while the item ahead of it is reading.
+Four scale pipelines take four lanes per step. Key group 0 of all eight
+blocks goes first (32 steps), then key group 1 (32 steps, left out when
+``kw = 64``). A finished step fills a quarter of an inverse entry (the 16
+lanes of one block and key group) and half of a scale word. The two key
+groups of a scale word are kept in separate RAMs and joined when the word is
+read, so no RAM needs a write mask.
+
+We keep two scale stores, so one item can prepare while the other is
+quantized. A store is held from the start of its item's scales until the
+corner turn has read the item's scale words. The V item moves on to the read
+sequencer as soon as its scales have started. Each store counts the inverse
+entries written, and a V word leaves the input queue only when the entry of
+its block and key group is counted. So a V item whose tile lands late starts
+reading at once, and only its first words wait, in the input queue, for the
+first steps.
+
+Write-out
+~~~~~~~~~
+
+Q and K rows are packed and written as they are quantized. The corner turn
+holds one V item and drains it after its last row: 16 scale words, then 128
+lane words. Writes alternate between the packed queue and the corner turn,
+and the last write of an item waits until every earlier item is done, so done
+messages leave in work order. A V item starts reading only once the V item
+before it has left the corner turn. The tile manager sends the K item of a
+tile ahead of its V item, so this wait does not arise in a stream.
+
+The quantizer unit test (``make test-kvq``) checks the output against the
+model's group quantization and fails on these service times, counted as in
+``perf_window``:
+
+* at most 528 cycles per queued item and 1,024 per KV tile, when every tile
+  has landed ahead;
+* at most 1,088 per KV tile when each tile lands while the item ahead reads,
+  because a V item that lands after its K is done adds its start and the K
+  item's pipeline tail.
+
 Core
 ----
 
@@ -250,7 +399,7 @@ path                           cycles
 FP32 multiply                  2
 FP32 add                       2
 reciprocal                     13
-global buffer read             4
+global buffer read             5
 FMCU beat to result            12
 ============================== =======
 
@@ -286,6 +435,7 @@ While a tag is drained:
   to the DMA, and does not report a job end for it.
 * The quantizer drops queued work of the tag, finishes or abandons the item
   it runs without writing further, and decrements each dropped staging slot.
+  A dropped V item gives back its scale store.
 * The DMA drops the tag's queued reads, including the unissued rest of a 3D
   request, lets issued reads complete and discards their data (no landing
   write). Every write beat it has accepted from a core is issued and

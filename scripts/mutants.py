@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Draw, list and run the one-line RTL faults of dv/mutants.tsv.
 
-draw:   picks lines once with shuf (half in control logic) and adds rows to the table.
+draw:   picks lines once with shuf (half in control logic) and adds rows to the table; with
+        --unit and --files, a later draw adds rows on the named files of one unit.
 choose: finds the quickest top-level CI test that kills each top-level row without a test.
-run:    applies each row to a copy of the repository and runs the row's catching test.
+run:    applies each row to a copy of the repository and runs the row's catching test; the
+        top-level rows can reuse the object folder of the test build (--base-obj).
 """
 import argparse
 import concurrent.futures
@@ -48,6 +50,8 @@ TESTS = {
     "fp": "test-fp",
 }
 TOP_TEST = "test-top"
+WAIVED = "waived"
+MAX_WAIVED = 2
 
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -122,13 +126,40 @@ def read_table():
     return rows
 
 
+# A named draw takes only lines whose text is unique in their file, so that a row whose line
+# is moved by a later edit is still planted at the same statement.
+def named_candidates(unit, patterns, match):
+    rows = []
+    for path in unit_files(patterns):
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = [text.rstrip("\n") for text in handle]
+        counts = {}
+        for text in lines:
+            counts[text.strip()] = counts.get(text.strip(), 0) + 1
+        for number, text in enumerate(lines, 1):
+            if SKIP.match(text) or mutate(text) is None or counts[text.strip()] > 1:
+                continue
+            if match and not re.search(match, text):
+                continue
+            rows.append(f"{unit}\t{path}\t{number}")
+    return rows
+
+
 def draw(args):
     rows = read_table()
     if rows and not args.add:
         sys.exit("the table exists; later draws only add rows (use --add)")
     drawn = []
-    for kind in ("control", "datapath"):
-        drawn += shuf(candidates(kind), args.count // 2, f"{args.seed}-{kind}")
+    tests = dict(TESTS)
+    if args.unit:
+        if not args.files or not rows:
+            sys.exit("a named draw needs --files and adds to an existing table")
+        drawn = shuf(named_candidates(args.unit, args.files, args.match), args.count,
+                     f"{args.seed}-{args.unit}")
+        tests[args.unit] = args.test or TOP_TEST
+    else:
+        for kind in ("control", "datapath"):
+            drawn += shuf(candidates(kind), args.count // 2, f"{args.seed}-{kind}")
     # Removed rows leave gaps, so numbering continues after the highest id
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     with open(TABLE, "a" if rows else "w") as handle:
@@ -140,7 +171,7 @@ def draw(args):
                 old = source.read().split("\n")[int(number) - 1]
             new = mutate(old)
             handle.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{old.strip()}\t{new.strip()}\t"
-                         f"{TESTS.get(unit, TOP_TEST)}\n")
+                         f"{tests.get(unit, TOP_TEST)}\n")
             next_id += 1
 
 
@@ -149,8 +180,13 @@ def run_unit(row, copy, timeout):
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
     if not plant(copy, path, number, old, new):
         return "line gone"
+    # The build check elaborates the mutated module alone, after the packages, and finds its
+    # submodules in rtl/ by name (one module per file).
+    module = os.path.splitext(os.path.basename(path))[0]
+    with open(os.path.join(copy, "rtl", "cit_default.f")) as handle:
+        packages = [line.strip() for line in handle if line.strip().endswith("_pkg.sv")]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "--top-module", "cit_top", "-f", "rtl/cit_default.f"], cwd=copy,
+                           "-y", "rtl", "--top-module", module] + packages + [path], cwd=copy,
                           capture_output=True)
     if lint.returncode != 0:
         return "does not build"
@@ -166,10 +202,9 @@ def run_unit(row, copy, timeout):
 # TOP-LEVEL MODEL
 # Every top-level mutant is verilated on its own. Its C++ is then synced into a copy of the
 # unmutated model's object folder, keeping the time stamps of files whose text is unchanged,
-# so make compiles only the split files that the fault touches. The source paths are
-# relative and the object folders sit at one depth, so unchanged files compare equal. The
-# model matches the test build of dv/tb/top.mk without coverage, but for its files being
-# compiled one by one.
+# so make compiles only the split files that the fault touches. The RTL paths are relative,
+# so unchanged files compare equal. The model is the test build of dv/tb/top.mk, with
+# coverage and its options, so make mutants reuses that build's object folder (--base-obj).
 def make_variable(name):
     out = subprocess.run(["make", "-s", "-f", "dv/tb/top.mk", "--eval", f"print-var: ; @echo $({name})",
                           "print-var"], cwd=ROOT, capture_output=True, text=True, check=True)
@@ -178,9 +213,9 @@ def make_variable(name):
 
 def verilate(rtl_root, mdir):
     cflags = " ".join(["-std=c++17", f"-I{ROOT}/dv/model", f"-I{ROOT}/dv/tb"] + make_variable("TOP_DEFINES"))
-    command = ["verilator", "--cc", "--exe", "--output-groups", "0", "--assert", "--x-assign", "unique",
-               "--x-initial", "unique", "-Wno-fatal", "-O2", "-CFLAGS", cflags, "--top-module", "cit_top",
-               "-Mdir", mdir] + make_variable("TOP_FLISTS") + make_variable("TOP_CXX")
+    command = (["verilator"] + make_variable("TOP_VERILATOR_FLAGS") +
+               ["-CFLAGS", cflags, "--top-module", "cit_top"] + make_variable("TOP_FLISTS") +
+               ["-Mdir", mdir] + make_variable("TOP_CXX") + make_variable("TOP_COVERAGE_FLAGS"))
     return subprocess.run(command, cwd=rtl_root, capture_output=True, text=True)
 
 
@@ -206,7 +241,11 @@ def sync_changed(source, destination):
     return changed
 
 
-def build_base(work, jobs):
+def build_base(work, jobs, base_obj=""):
+    if base_obj:
+        if not os.path.exists(os.path.join(base_obj, "Vcit_top")):
+            sys.exit(f"no unmutated model in {base_obj}")
+        return os.path.abspath(base_obj)
     base = os.path.join(work, "base")
     shutil.rmtree(base, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(base, "rtl"))
@@ -318,17 +357,24 @@ def run(args):
     unchosen = [row[0] for row in selected if row[6] == TOP_TEST]
     if unchosen:
         sys.exit(f"no catching test chosen for {' '.join(unchosen)} (run choose)")
+    # A waived row is not run. Its reason is given in the Verification section, Mutants.
+    waived = [row[0] for row in rows if row[6] == WAIVED]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"{len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
     base_obj = None
     if any(row[6].startswith("top:") for row in selected):
-        base_obj = build_base(work, args.jobs)
+        base_obj = build_base(work, args.jobs, args.base_obj)
+    to_run = [row for row in selected if row[6] != WAIVED]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), selected))
+        results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), to_run))
+    results += [(row[0], row[1], WAIVED, WAIVED, 0) for row in selected if row[6] == WAIVED]
     if args.record:
         write_results(results)
-    survivors = [r for r in results if r[3] != "killed"]
-    print(f"{len(results)} run, {len(results) - len(survivors)} killed, {len(survivors)} not killed")
+    survivors = [r for r in results if r[3] not in ("killed", WAIVED)]
+    print(f"{len(results)} rows, {len(results) - len(survivors)} killed or waived, "
+          f"{len(survivors)} not killed")
     for mutant_id, unit, test, verdict, seconds in results:
         print(f"  {mutant_id} {unit} {test} {verdict}")
     sys.exit(1 if survivors else 0)
@@ -342,7 +388,9 @@ def choose(args):
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
     base_obj = os.path.join(work, "base", "obj")
-    if not args.reuse_base or not os.path.exists(os.path.join(base_obj, "Vcit_top")):
+    if args.base_obj:
+        base_obj = build_base(work, args.jobs, args.base_obj)
+    elif not args.reuse_base or not os.path.exists(os.path.join(base_obj, "Vcit_top")):
         base_obj = build_base(work, args.jobs)
     if args.order:
         order = args.order.split(",")
@@ -394,6 +442,10 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="cittern")
     draw_parser.add_argument("--add", action="store_true")
+    draw_parser.add_argument("--unit", default="")
+    draw_parser.add_argument("--files", default="")
+    draw_parser.add_argument("--match", default="")
+    draw_parser.add_argument("--test", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
@@ -402,6 +454,7 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--record", action="store_true")
+    run_parser.add_argument("--base-obj", default="")
     choose_parser = sub.add_parser("choose")
     choose_parser.add_argument("--ids", default="")
     choose_parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
@@ -410,6 +463,7 @@ def main():
     choose_parser.add_argument("--jobs", type=int, default=2)
     choose_parser.add_argument("--reuse-base", action="store_true")
     choose_parser.add_argument("--order", default="")
+    choose_parser.add_argument("--base-obj", default="")
     args = parser.parse_args()
     {"draw": draw, "run": run, "choose": choose}[args.command](args)
 
