@@ -181,6 +181,7 @@ void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
   if (item.kind != kKindV) {
     const int d = item.head_dim_128 ? 128 : 64;
     const int width = std::min(item.group, d);
+    const int scale_base = item.kind == kKindK ? 384 : 256;
     for (int r = 0; r < kTileKeys; ++r) {
       const int row = item.kind == kKindQ ? r + (item.dest_upper ? 64 : 0) : r;
       for (int g = 0; g < kLanes / width; ++g) {
@@ -201,12 +202,8 @@ void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
             set_field(word_at(dest + 2 * row + l / 64), 4 * (l % 64), 4, uint32_t(q[i]) & 0xF);
           }
         }
-        const int scale_base = item.kind == kKindK ? 384 : 256;
         set_field(word_at(dest + scale_base + row / 4), 16 * ((row % 4) * 4 + g), 16, scale);
       }
-      // Fields of absent groups are 0
-      const int scale_base = item.kind == kKindK ? 384 : 256;
-      word_at(dest + scale_base + row / 4);
     }
   } else {
     const int width = std::min(item.group, 64);
@@ -225,7 +222,6 @@ void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
         for (int i = 0; i < width; ++i) set_field(lane_word, 4 * (kg * width + i), 4, uint32_t(q[i]) & 0xF);
         set_field(word_at(dest + 400 + l / 8), 16 * ((l % 8) * 2 + kg), 16, scale);
       }
-      word_at(dest + 400 + l / 8);
     }
   }
 }
