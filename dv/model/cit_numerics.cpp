@@ -236,6 +236,150 @@ uint16_t quantize_group_bf16(QuantFormat format, const uint16_t* x, const uint8_
   return quantize_group(format, wide, valid, count, q);
 }
 
+// ROTATION OF Q AND K
+int rotation_shift(QuantFormat format, int head_dim) {
+  if (format == kQuantK && head_dim == 128) return 4;
+  return 3;
+}
+
+void rotate_head(const uint16_t* x, const uint8_t* valid, int d, int shift, uint16_t* y,
+                 bool* nonfinite) {
+  // lanes and alignment exponent
+  int exponent[128];
+  int top = 0;
+  for (int l = 0; l < d; ++l) {
+    exponent[l] = (x[l] >> 7) & 0xFF;
+    if (valid && !valid[l]) exponent[l] = 0;
+    if (exponent[l] == 0xFF) {
+      if (nonfinite) *nonfinite = true;
+      exponent[l] = 0;
+    }
+    if (exponent[l] > top) top = exponent[l];
+  }
+  if (top == 0) {
+    for (int l = 0; l < d; ++l) y[l] = 0;
+    return;
+  }
+
+  // aligned integers, truncated towards zero
+  int64_t a[128];
+  for (int l = 0; l < d; ++l) {
+    if (exponent[l] == 0) {
+      a[l] = 0;
+      continue;
+    }
+    const int64_t significand = 128 + (x[l] & 0x7F);
+    const int distance = top - exponent[l];
+    const int64_t magnitude = distance <= 7 ? significand << (7 - distance)
+                                            : significand >> (distance - 7);
+    a[l] = (x[l] & 0x8000u) ? -magnitude : magnitude;
+  }
+
+  // butterflies, lane bits 6..4 then 3..0
+  for (int bit = 6; bit >= 0; --bit) {
+    const int span = 1 << bit;
+    if (span >= d) continue;
+    for (int l = 0; l < d; ++l) {
+      if (l & span) continue;
+      const int64_t sum = a[l] + a[l + span];
+      const int64_t difference = a[l] - a[l + span];
+      a[l] = sum;
+      a[l + span] = difference;
+    }
+  }
+
+  // one rounding to BF16
+  for (int l = 0; l < d; ++l) {
+    if (a[l] == 0) {
+      y[l] = 0;
+      continue;
+    }
+    uint64_t magnitude = a[l] < 0 ? static_cast<uint64_t>(-a[l]) : static_cast<uint64_t>(a[l]);
+    int leading = 63 - __builtin_clzll(magnitude);
+    uint64_t significand;
+    if (leading <= 7) {
+      significand = magnitude << (7 - leading);
+    } else {
+      const int dropped = leading - 7;
+      significand = magnitude >> dropped;
+      const uint64_t rest = magnitude & ((uint64_t(1) << dropped) - 1);
+      const uint64_t half = uint64_t(1) << (dropped - 1);
+      if (rest > half || (rest == half && (significand & 1))) ++significand;
+      if (significand == 256) {
+        significand = 128;
+        ++leading;
+      }
+    }
+    const int biased = top + leading - 14 - shift;
+    if (biased < 1) {
+      y[l] = 0;
+      continue;
+    }
+    if (biased >= 255) {
+      if (nonfinite) *nonfinite = true;
+      y[l] = 0;
+      continue;
+    }
+    const uint16_t sign = a[l] < 0 ? 0x8000u : 0u;
+    y[l] = static_cast<uint16_t>(sign | (biased << 7) | (significand & 0x7F));
+  }
+}
+
+// V GROUP MIDDLES
+uint16_t quantize_v_group_mid(const uint16_t* x, const uint8_t* valid, int count, uint16_t* mid,
+                              int32_t* q, bool* nonfinite) {
+  // elements of the valid keys, subnormals as signed zeros, non-finite as +0
+  uint32_t element[128];
+  uint32_t high = 0, low = 0;
+  bool any = false;
+  for (int k = 0; k < count; ++k) {
+    element[k] = flush_input(bf16_widen(x[k]));
+    if (valid && !valid[k]) continue;
+    if (bf16_is_nonfinite(x[k])) {
+      if (nonfinite) *nonfinite = true;
+      element[k] = 0;
+    }
+    if (!any) {
+      high = element[k];
+      low = element[k];
+      any = true;
+      continue;
+    }
+    high = fp_max(high, element[k]);
+    if (fp_less(element[k], low)) low = element[k];
+  }
+
+  // middle, +0 at 2^120 or more
+  const uint32_t bound = 0x7B800000u;
+  const uint32_t half = 0x3F000000u;
+  const bool huge = (high & 0x7FFFFFFFu) >= bound || (low & 0x7FFFFFFFu) >= bound;
+  const uint16_t middle = huge ? 0 : fp_bf16(fp_add(fp_mul(high, half), fp_mul(low, half)));
+  *mid = middle;
+  const uint32_t wide_middle = bf16_widen(middle);
+
+  const uint32_t high_distance = fp_sub(high, wide_middle) & 0x7FFFFFFFu;
+  const uint32_t low_distance = fp_sub(low, wide_middle) & 0x7FFFFFFFu;
+  const uint32_t max_abs = high_distance > low_distance ? high_distance : low_distance;
+  const uint16_t scale = fp_bf16(fp_mul(max_abs, quant_cinv(kQuantV)));
+  if ((scale & 0x7FFFu) == 0) {
+    for (int k = 0; k < count; ++k) q[k] = 0;
+    return 0;
+  }
+
+  const uint32_t inverse = fp_recip(bf16_widen(scale));
+  for (int k = 0; k < count; ++k) {
+    if (valid && !valid[k]) {
+      q[k] = 0;
+      continue;
+    }
+    int64_t code = fp_rint(fp_mul(fp_sub(element[k], wide_middle), inverse));
+    if (code > 7) code = 7;
+    if (code < -7) code = -7;
+    q[k] = static_cast<int32_t>(code);
+  }
+  return scale;
+}
+
 // SCORES AND PV
 uint32_t group_term(int32_t n, uint16_t scale_a, uint16_t scale_b) {
   return fp_mul(fp_i2f(n), fp_mul(bf16_widen(scale_a), bf16_widen(scale_b)));
@@ -275,6 +419,30 @@ uint32_t pv_lane(const int32_t* pq, const uint16_t* p_scale, const int32_t* v,
     int32_t sum = 0;
     for (int key = g * width; key < (g + 1) * width; ++key) sum += pq[key] * v[key];
     terms[g] = group_term(sum, p_scale[g], v_scale[g]);
+  }
+  return groups == 1 ? terms[0] : fp_add(terms[0], terms[1]);
+}
+
+// P CODE SUMS AND PV
+uint32_t group_term_mid(int32_t n, uint32_t c, uint16_t sp, uint16_t sv, uint16_t mid) {
+  const uint32_t term = group_term(n, sp, sv);
+  const uint32_t sum = fp_mul(fp_i2f(static_cast<int32_t>(c)), bf16_widen(sp));
+  return fp_add(term, fp_mul(sum, bf16_widen(mid)));
+}
+
+uint32_t pv_lane_mid(const int32_t* pq, const uint16_t* p_scale, const int32_t* v,
+                     const uint16_t* v_scale, const uint16_t* v_mid, int group) {
+  const int width = group < 64 ? group : 64;
+  const int groups = 64 / width;
+  uint32_t terms[2];
+  for (int g = 0; g < groups; ++g) {
+    int32_t sum = 0;
+    uint32_t code_sum = 0;
+    for (int key = g * width; key < (g + 1) * width; ++key) {
+      sum += pq[key] * v[key];
+      code_sum += static_cast<uint32_t>(pq[key]);
+    }
+    terms[g] = group_term_mid(sum, code_sum, p_scale[g], v_scale[g], v_mid[g]);
   }
   return groups == 1 ? terms[0] : fp_add(terms[0], terms[1]);
 }

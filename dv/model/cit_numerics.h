@@ -73,6 +73,22 @@ uint16_t quantize_group(QuantFormat format, const uint32_t* x, const uint8_t* va
 uint16_t quantize_group_bf16(QuantFormat format, const uint16_t* x, const uint8_t* valid,
                              int count, int32_t* q, bool* nonfinite);
 
+// ROTATION OF Q AND K
+// Exponent offset n of the final rounding: 3 for Q, 3 for K at d = 64, 4 for K at d = 128.
+int rotation_shift(QuantFormat format, int head_dim);
+// Rotates one head of d lanes (64 or 128) in block fixed point and rounds once to BF16. A lane
+// with valid[l] == 0 (valid may be null) is zero. Sets *nonfinite (may be null) for a valid lane
+// with exponent 255 and for a rounding overflow.
+void rotate_head(const uint16_t* x, const uint8_t* valid, int d, int shift, uint16_t* y,
+                 bool* nonfinite);
+
+// V GROUP MIDDLES
+// One lane and key group of count keys (valid[k] == 0 marks an invalid key). Returns the BF16
+// scale, writes the BF16 middle to *mid and the codes to q[0..count-1]. Sets *nonfinite for a
+// non-finite element of a valid key.
+uint16_t quantize_v_group_mid(const uint16_t* x, const uint8_t* valid, int count, uint16_t* mid,
+                              int32_t* q, bool* nonfinite);
+
 // SCORES AND PV
 // One group term: mul(i2f(n), mul(scale_a, scale_b)).
 uint32_t group_term(int32_t n, uint16_t scale_a, uint16_t scale_b);
@@ -89,6 +105,13 @@ void score_row(const int32_t* q, const uint16_t* q_scale, const int32_t* k,
 // p_scale[key groups], v[64] codes of the lane, v_scale[key groups].
 uint32_t pv_lane(const int32_t* pq, const uint16_t* p_scale, const int32_t* v,
                  const uint16_t* v_scale, int group);
+
+// P CODE SUMS AND PV
+// One group term with its middle: add(mul(i2f(n), mul(sp, sv)), mul(mul(i2f(c), sp), mid)).
+uint32_t group_term_mid(int32_t n, uint32_t c, uint16_t sp, uint16_t sv, uint16_t mid);
+// pv_lane with the middles v_mid[key groups]. The code sum c of each key group is formed from pq.
+uint32_t pv_lane_mid(const int32_t* pq, const uint16_t* p_scale, const int32_t* v,
+                     const uint16_t* v_scale, const uint16_t* v_mid, int group);
 
 // ONLINE SOFTMAX
 struct RowState {
