@@ -501,6 +501,18 @@ void load_row(const SparseMemory& memory, const Descriptor& descriptor, int tens
   }
 }
 
+// Rotates each head of a Q or K row in place. At d = 64 the two heads of a pair are rotated
+// on their own lanes.
+void rotate_row(QuantFormat format, int d, uint16_t* values, const uint8_t* valid,
+                bool* nonfinite) {
+  const int shift = rotation_shift(format, d);
+  uint16_t rotated[kLanes];
+  for (int first = 0; first < kLanes; first += d) {
+    rotate_head(values + first, valid + first, d, shift, rotated + first, nonfinite);
+  }
+  std::copy(rotated, rotated + kLanes, values);
+}
+
 }  // namespace
 
 // JOB MODEL
@@ -597,6 +609,7 @@ JobResult run_job(const SparseMemory& memory, const Descriptor& descriptor,
     // K rows, grouped along lanes
     for (unsigned key = 0; key < key_tokens; ++key) {
       load_row(memory, descriptor, 1, unit, key, true, row, valid);
+      if (options.rotate_qk) rotate_row(kQuantK, d, row, valid, &result.nonfinite);
       for (int group = 0; group < lane_groups; ++group) {
         const int first = group * lane_group;
         key_scales[key * 4 + group] = quantize_group_bf16(
@@ -640,6 +653,7 @@ JobResult run_job(const SparseMemory& memory, const Descriptor& descriptor,
           descriptor.windowed() ? window_order[plan.geometry.tile_of_token(token)] : plan.dense_order;
 
       load_row(memory, descriptor, 0, unit, token, true, row, valid);
+      if (options.rotate_qk) rotate_row(kQuantQ, d, row, valid, &result.nonfinite);
       int16_t query_codes[kLanes];
       uint16_t query_scales[4];
       for (int group = 0; group < lane_groups; ++group) {

@@ -82,6 +82,7 @@ struct ModelOptions {
   bool windowing_built = false;
   bool int8_output_built = false;
   uint32_t zero_threshold = 0x3B000000u;
+  bool rotate_qk = true;  // off only to measure the plain scheme beside the built one
 };
 
 // One output row of one query token and head. bytes is what the block writes
