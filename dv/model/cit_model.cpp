@@ -594,6 +594,7 @@ JobResult run_job(const SparseMemory& memory, const Descriptor& descriptor,
   std::vector<uint16_t> key_scales(static_cast<size_t>(key_tokens) * 4);
   std::vector<int8_t> value_codes(static_cast<size_t>(tiles) * kLanes * kTileKeys);
   std::vector<uint16_t> value_scales(static_cast<size_t>(tiles) * kLanes * 2);
+  std::vector<uint16_t> value_mids(static_cast<size_t>(tiles) * kLanes * 2, 0);
 
   // Window of every query tile, computed once
   std::vector<std::vector<unsigned>> window_order;
@@ -636,9 +637,16 @@ JobResult run_job(const SparseMemory& memory, const Descriptor& descriptor,
       for (int lane = 0; lane < kLanes; ++lane) {
         for (int group = 0; group < key_groups; ++group) {
           const int first = lane * kTileKeys + group * key_group;
-          value_scales[(static_cast<size_t>(tile) * kLanes + lane) * 2 + group] =
-              quantize_group_bf16(kQuantV, &tile_values[first], &tile_valid[first], key_group,
-                                  codes + group * key_group, &result.nonfinite);
+          const size_t entry = (static_cast<size_t>(tile) * kLanes + lane) * 2 + group;
+          if (options.v_middles) {
+            value_scales[entry] = quantize_v_group_mid(&tile_values[first], &tile_valid[first],
+                                                       key_group, &value_mids[entry],
+                                                       codes + group * key_group, &result.nonfinite);
+          } else {
+            value_scales[entry] = quantize_group_bf16(kQuantV, &tile_values[first], &tile_valid[first],
+                                                      key_group, codes + group * key_group,
+                                                      &result.nonfinite);
+          }
         }
         for (int key = 0; key < kTileKeys; ++key) {
           value_codes[(static_cast<size_t>(tile) * kLanes + lane) * kTileKeys + key] =
@@ -713,13 +721,19 @@ JobResult run_job(const SparseMemory& memory, const Descriptor& descriptor,
           const int8_t* value_lane =
               &value_codes[(static_cast<size_t>(tile) * kLanes + lane) * kTileKeys];
           const uint16_t* value_scale = &value_scales[(static_cast<size_t>(tile) * kLanes + lane) * 2];
+          const uint16_t* value_mid = &value_mids[(static_cast<size_t>(tile) * kLanes + lane) * 2];
           uint32_t terms[2];
           for (int group = 0; group < key_groups; ++group) {
             int32_t sum = 0;
+            uint32_t code_sum = 0;
             for (int key = group * key_group; key < (group + 1) * key_group; ++key) {
               sum += p_codes[half][key] * value_lane[key];
+              code_sum += static_cast<uint32_t>(p_codes[half][key]);
             }
-            terms[group] = group_term(sum, p_scales[half][group], value_scale[group]);
+            terms[group] = options.v_middles
+                               ? group_term_mid(sum, code_sum, p_scales[half][group],
+                                                value_scale[group], value_mid[group])
+                               : group_term(sum, p_scales[half][group], value_scale[group]);
           }
           const uint32_t pv = key_groups == 1 ? terms[0] : fp_add(terms[0], terms[1]);
           accumulator[lane] = output_update(accumulator[lane], rescale[half], pv, first_tile);

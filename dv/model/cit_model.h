@@ -13,7 +13,7 @@ namespace cit {
 // COMPLETION STATUS
 enum JobStatus { kStatusOk = 0, kStatusInvalid = 1, kStatusBusError = 2, kStatusAborted = 3 };
 
-constexpr unsigned kNumKvSlots = 31;  // KV slots of the global buffer
+constexpr unsigned kNumKvSlots = 30;  // KV slots of the global buffer
 
 // WINDOWED JOB SHAPE
 // Every array is in T, H, W order. The W entries of tile_log2 and group_log2
@@ -83,6 +83,7 @@ struct ModelOptions {
   bool int8_output_built = false;
   uint32_t zero_threshold = 0x3B000000u;
   bool rotate_qk = true;  // off only to measure the plain scheme beside the built one
+  bool v_middles = true;  // the same
 };
 
 // One output row of one query token and head. bytes is what the block writes
