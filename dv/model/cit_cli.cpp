@@ -43,7 +43,8 @@ static int run_fp() {
 }
 
 // Runs one dense job on raw little-endian BF16 tensors laid out [head][token][d]
-// and writes the output in the same layout.
+// and writes the output in the same layout. An optional last argument picks the
+// scheme: built (the default), plain, rot-qk or v-group.
 static bool read_file(const char* path, std::vector<uint8_t>* data) {
   std::ifstream stream(path, std::ios::binary);
   if (!stream) return false;
@@ -52,9 +53,17 @@ static bool read_file(const char* path, std::vector<uint8_t>* data) {
 }
 
 static int run_job_file(int argc, char** argv) {
-  if (argc != 10) {
+  ModelOptions options;
+  if (argc == 11) {
+    const std::string scheme(argv[10]);
+    options.rotate_qk = scheme == "built" || scheme == "rot-qk";
+    options.v_middles = scheme == "built" || scheme == "v-group";
+    if (scheme != "built" && scheme != "plain" && scheme != "rot-qk" && scheme != "v-group") argc = 0;
+  }
+  if (argc != 10 && argc != 11) {
     std::fprintf(stderr,
-                 "usage: cit_cli job heads d g lq lk scale_hex q.bin k.bin v.bin out.bin\n");
+                 "usage: cit_cli job heads d g lq lk scale_hex q.bin k.bin v.bin out.bin"
+                 " [built|plain|rot-qk|v-group]\n");
     return 2;
   }
   const unsigned heads = std::strtoul(argv[0], nullptr, 0);
@@ -103,7 +112,7 @@ static int run_job_file(int argc, char** argv) {
     }
   }
 
-  const JobResult result = run_job(memory, descriptor, ModelOptions{});
+  const JobResult result = run_job(memory, descriptor, options);
   if (result.status != kStatusOk) {
     std::fprintf(stderr, "job status %d (%s)\n", result.status, result.invalid_reason.c_str());
     return 1;

@@ -14,6 +14,8 @@ from onnx import TensorProto, helper
 TARGET = 0.03
 GROUPS = (32, 64, 128)
 HEAD_DIMS = (64, 128)
+# Model schemes: the built one, judged against the target, and the plain one for comparison
+SCHEMES = (("built", "rot-qk + v-group"), ("plain", "plain"))
 
 
 # BF16 HELPERS
@@ -59,7 +61,7 @@ def reference(session, q, k, v):
     return session.run(["out"], feeds)[0]
 
 
-def model(cli, work, q, k, v, group):
+def model(cli, work, q, k, v, group, scheme="built"):
     heads, lq, d = q.shape
     lk = k.shape[1]
     work.mkdir(parents=True, exist_ok=True)
@@ -67,7 +69,7 @@ def model(cli, work, q, k, v, group):
     for path, tensor in zip(paths, (q, k, v)):
         tensor.astype("<u2").tofile(path)
     subprocess.run([str(cli.resolve()), "job", str(heads), str(d), str(group), str(lq), str(lk), "0",
-                    *map(str, paths)], check=True, capture_output=True)
+                    *map(str, paths), scheme], check=True, capture_output=True)
     return from_bf16(np.fromfile(paths[3], dtype="<u2").reshape(heads, lq, d))
 
 
@@ -168,19 +170,22 @@ def main():
     session = attention_session()
     misses = []
     tokens = int(np.prod(GRID))
-    print(f"tokens {tokens} (grid {GRID[0]} x {GRID[1]} x {GRID[2]}), {HEADS} heads, target {100 * TARGET:.0f}%")
-    print(f"{'inputs':9} {'d':>4} {'g':>4} {'max %':>7} {'mean %':>7}  per head (%)")
+    print(f"tokens {tokens} (grid {GRID[0]} x {GRID[1]} x {GRID[2]}), {HEADS} heads, target {100 * TARGET:.0f}%"
+          f" on the {SCHEMES[0][1]} scheme")
+    print(f"{'inputs':9} {'d':>4} {'g':>4} {'scheme':17} {'max %':>7} {'mean %':>7}  per head (%)")
     for kind in ("video", "gaussian"):
         for d in HEAD_DIMS:
             q, k, v = inputs(kind, d)
             expected = reference(session, q, k, v)
             for group in GROUPS:
-                seen = model(args.cli, args.work, q, k, v, group)
-                errors = per_head_error(seen, expected)
-                text = " ".join(f"{100 * e:.2f}" for e in errors)
-                print(f"{kind:9} {d:4} {group:4} {100 * errors.max():7.2f} {100 * errors.mean():7.2f}  {text}")
-                if kind == "video" and errors.max() > TARGET:
-                    misses.append((d, group, errors.max()))
+                for scheme, name in SCHEMES:
+                    seen = model(args.cli, args.work, q, k, v, group, scheme)
+                    errors = per_head_error(seen, expected)
+                    text = " ".join(f"{100 * e:.2f}" for e in errors)
+                    print(f"{kind:9} {d:4} {group:4} {name:17} {100 * errors.max():7.2f} "
+                          f"{100 * errors.mean():7.2f}  {text}")
+                    if kind == "video" and scheme == SCHEMES[0][0] and errors.max() > TARGET:
+                        misses.append((d, group, errors.max()))
     for d, group, worst in misses:
         print(f"MISS: video-like d={d} g={group}: worst head {100 * worst:.2f}% above {100 * TARGET:.0f}%")
     print("error bound: " + ("target missed" if misses else "every head within the target"))
