@@ -451,10 +451,8 @@ layout costs nothing in the engine and helps every scheme that keeps
 Pre-check of the specified scheme
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The scheme is specified and not built. The RTL and the C++ model still run
-the plain scheme, which is what ``make error-bound`` measures (Verification,
-Error bound). The figures below are a NumPy pre-check, not a measurement of
-built RTL.
+The figures below are the NumPy pre-check that was made before the scheme
+was modelled. The bit-exact figures of the model are in Measurement.
 
 The ``rot-qk`` rows above rotate in float64 with the factor ``1/sqrt(d)`` on
 both Q and K and round once to BF16. The preparation ``rot-qk-fixed`` follows
@@ -515,3 +513,60 @@ Sources for this section:
   section on rotation parameterizations (the per-head rotation of values and
   the online Hadamard rotation of queries and keys).
 * [STA], the section that introduces tiles of tokens.
+
+Measurement
+-----------
+
+``make error-bound`` runs the generator through the C++ model, which follows
+the Numerics section bit for bit, and compares each head with the FP32
+reference of the pre-check (onnxruntime, ``1/sqrt(d)``, the same BF16
+inputs). Every configuration runs twice: with the built scheme
+(``rot-qk + v-group``, as specified in Numerics, Rotation and V middles) and
+with the plain scheme, which the model keeps as an option for this comparison
+only. No descriptor field reaches that option. Target 3 is judged on the
+built scheme. A miss makes the script exit with 3, which
+``ERROR_BOUND_KNOWN_MISS=1`` reports as the listed known issue, and any other
+failure still fails the target.
+
+Per-head relative RMS error in percent over 8 heads of 1,536 tokens:
+
+========== ==== ==== ========= ====== ====== =======================================
+inputs     d    g    scheme    max    mean   per head
+========== ==== ==== ========= ====== ====== =======================================
+video-like 64   32   built     5.16   4.74   4.51 4.91 5.16 4.79 4.57 5.02 4.97 3.98
+video-like 64   32   plain     7.18   6.33   6.25 5.94 7.18 5.94 6.38 6.56 7.05 5.36
+video-like 64   64   built     5.65   5.21   5.03 5.29 5.65 5.23 5.08 5.52 5.52 4.39
+video-like 64   64   plain     8.06   7.18   6.95 6.68 8.05 6.77 7.12 7.71 8.06 6.13
+video-like 64   128  built     5.65   5.21   as g = 64
+video-like 64   128  plain     8.06   7.18   as g = 64
+video-like 128  32   built     4.38   4.14   4.17 4.09 4.05 3.94 4.34 4.06 4.38 4.10
+video-like 128  32   plain     5.99   5.59   5.99 5.51 5.34 5.31 5.74 5.49 5.72 5.62
+video-like 128  64   built     4.83   4.57   4.50 4.58 4.45 4.37 4.74 4.52 4.83 4.58
+video-like 128  64   plain     6.75   6.19   6.75 6.04 5.81 5.87 6.49 6.04 6.40 6.15
+video-like 128  128  built     4.99   4.72   4.67 4.72 4.59 4.50 4.89 4.69 4.99 4.73
+video-like 128  128  plain     7.40   6.70   7.40 6.57 6.28 6.43 7.17 6.32 6.79 6.65
+Gaussian   64   32   built     13.42  12.92
+Gaussian   64   32   plain     14.48  14.03
+Gaussian   64   64   built     15.31  14.66
+Gaussian   64   64   plain     16.11  15.41
+Gaussian   64   128  built     15.31  14.66
+Gaussian   64   128  plain     16.11  15.41
+Gaussian   128  32   built     13.24  12.86
+Gaussian   128  32   plain     14.34  13.78
+Gaussian   128  64   built     14.98  14.45
+Gaussian   128  64   plain     15.79  15.30
+Gaussian   128  128  built     15.77  15.23
+Gaussian   128  128  plain     16.53  16.01
+========== ==== ==== ========= ====== ====== =======================================
+
+The built scheme gives the worst heads and means of the ``rot-qk-fixed +
+v-group`` pre-check to the second decimal, and the plain scheme those of
+Results, so both float pre-checks agree with the bit-exact model. The float64
+rotation of the first round (5.16, 5.66, 4.41, 4.82 and 4.95% worst head)
+differs from the built one by 0.04% at most.
+
+**Target 3 stays missed on the built scheme.** Its worst head is 4.38%
+(d = 128, g = 32) to 5.65% (d = 64, g = 64 and 128), against 5.99% to 8.06%
+for the plain scheme. The figures come from the model. The RTL of the
+rotation and the middles is checked against it by the top-level tests, and
+the ``generator`` test runs two heads of these inputs through the RTL.

@@ -264,12 +264,11 @@ quantized with the K format of Group quantization (``QMAX = 127``,
 So an all-zero group gives codes and a scale of 0. The memory layout of codes and scales is in Interface,
 Output tensor.
 
-Rotation and V middles (specified, not built)
----------------------------------------------
+Rotation and V middles
+----------------------
 
-This section is specified and not built. The RTL and the C++ model run every
-step above as written, and no descriptor field turns on anything below. It
-adds two preparations that change only what is quantized and give the removed
+Every job runs the steps below, and no descriptor field turns them off. They
+add two preparations that change only what is quantized and give the removed
 part back, so the result of attention is unchanged in real arithmetic. The
 codes stay Q4, K8, P8 and V4.
 
@@ -279,7 +278,7 @@ codes stay Q4, K8, P8 and V4.
 * The middle of every V group is taken out before INT4 and returns in PV
   through the sum of the group's P codes.
 
-The Error bound section chose the pair and checks it in NumPy. It lowers the
+The Error bound section chose the pair and measures it on the model. It lowers the
 worst head from 8.06% to 5.65%, and target 3 stays missed.
 
 Rotation of Q and K
