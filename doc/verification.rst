@@ -192,6 +192,21 @@ abort_reset       reset in the middle of an abort drain, then clean jobs   reset
 abort_window      abort of a windowed job of (4,4,4) tiles on an 8x8x16    drain with shared KV tiles resident, next
                   grid once two query halves have their last tile, then a  windowed and dense jobs bit-exact
                   windowed and a dense job
+rotation_outliers one lane at 2^100 beside lanes of 1.0 in a Q row and in  rotation of huge lanes, truncated alignment,
+                  a K row of the other head, at d = 128 and in a d = 64    heads of a pair rotated apart
+                  pair, g = 32 and 128, and a lane at 1,000 in four Q rows
+vmid_skew         V lanes at 64 and -300 with a small spread, d = 64 and   middles of skewed groups, u and c in PV
+                  128, every group size, partial last tiles
+vmid_partial      key length 100 at g = 32, 64 and 128 with Inf past the   key groups of 32 and 4 valid keys, invalid
+                  last key, and (default build) a windowed job of (1,8,8)  keys coded 0, edge tiles
+                  tiles with 48 valid tokens each
+rotation_d64_odd  d = 64 with 3 and 5 heads, g = 32, 64 and 128, outlier   masked half of the last pair, g = 64 and
+                  lanes in the lone head, Inf in the head past the count   128 alike at d = 64
+nonfinite_flags   Inf in a Q lane, NaN in a K lane, -Inf in a V element,   non-finite bit per record, rotation
+                  rows of 3.0e38 whose rotation overflows at d = 64 and    overflow, ERR_STATUS[4], the 2^120 rule
+                  128, a V group at -3.4e38 beside zeros, a clean job
+rotation_zero     Q, K and V all zero, then an all-zero KV tile with 64    rows without a non-zero lane, scale 0 with
+                  zero Q rows at d = 64, g = 32 and 128                    middle 0
 options_invalid   (minimal build) windowed and INT8-output descriptors     status invalid, no data moved
                   between valid jobs
 registers         reset value of every register, writes to RO fields and   register access rules, ``irq`` level

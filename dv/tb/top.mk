@@ -21,16 +21,19 @@ TOP_CXX := \
 	$(TOP_DV_DIR)/tests/top_tests.cpp \
 	$(TOP_DV_DIR)/tests/window_tests.cpp \
 	$(TOP_DV_DIR)/tests/int8_tests.cpp \
-	$(TOP_DV_DIR)/tests/abort_tests.cpp
+	$(TOP_DV_DIR)/tests/abort_tests.cpp \
+	$(TOP_DV_DIR)/tests/rotation_tests.cpp
 TOP_HEADERS := $(wildcard $(TOP_DV_DIR)/model/*.h $(TOP_DV_DIR)/tb/*.h $(TOP_DV_DIR)/tests/*.h)
 
-# CI tests, each one simulation with many jobs: dense jobs, then windowed mode, INT8 output and abort
+# CI tests, each one simulation with many jobs: dense jobs, then windowed mode, INT8 output, abort, and the
+# rotation and V middles
 TOP_DENSE_TESTS := smoke shapes_d128 shapes_d64 corners cross_inf overflow multipass reorder_d64 errors threshold \
 	fence ring_halt record_errors record_burst reset lengths generator random_jobs \
 	registers ring_control bus_errors bus_exokay descriptor_fields scale_corners reset_writes address_wrap address_range
 TOP_FEATURE_TESTS := window_tiles window_244 window_edges window_d64 window_mixed window_whole \
 	int8_output int8_window \
-	abort_inflight abort_queue abort_start abort_race abort_fence abort_reset abort_window abort_edges
+	abort_inflight abort_queue abort_start abort_race abort_fence abort_reset abort_window abort_edges \
+	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 TOP_CI_TESTS ?= $(TOP_DENSE_TESTS) $(TOP_FEATURE_TESTS)
 
 # Tests listed in the README's Known issues. They run in CI and their result is printed, but
@@ -92,7 +95,8 @@ $(PERF_SIM): $(TOP_DEPS)
 # Build with every option removed
 TOP_MINIMAL_SIM := $(TOP_BUILD)/obj_minimal/Vcit_top
 TOP_MINIMAL_FLISTS ?= -f $(TOP_ROOT)/rtl/cit_minimal.f -f $(TOP_ROOT)/rtl/checkers.f $(TOP_MONITOR)
-TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options_invalid registers descriptor_fields address_range
+TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options_invalid registers descriptor_fields address_range \
+	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 
 $(TOP_MINIMAL_SIM): $(TOP_DEPS)
 	$(call top_verilate,$(TOP_BUILD)/obj_minimal,$(TOP_MINIMAL_FLISTS),-DCIT_HAS_STA=0 -DCIT_HAS_SKIP=0 -DCIT_HAS_INT8OUT=0)

@@ -18,6 +18,7 @@ using TestMap = std::map<std::string, std::function<void(Harness&)>>;
 void add_window_tests(TestMap& tests);
 void add_int8_tests(TestMap& tests);
 void add_abort_tests(TestMap& tests);
+void add_rotation_tests(TestMap& tests);
 
 // Key sets of windowed jobs from the model and from the NumPy script, compared with each other
 // when a job is submitted

@@ -1548,6 +1548,7 @@ int main(int argc, char** argv) {
   add_window_tests(tests);
   add_int8_tests(tests);
   add_abort_tests(tests);
+  add_rotation_tests(tests);
   auto test = tests.find(name);
   if (test == tests.end()) {
     std::printf("unknown test '%s'; tests:", name.c_str());
