@@ -417,6 +417,15 @@ static void test_v_middles() {
   expect("partial g64 mid", mid, bf16_of(3.1875f));
   for (int k = 36; k < 64; ++k) expect("partial g64 invalid code", (uint64_t)q[k], 0);
 
+  // a windowed edge tile of 48 valid tokens: rows 48 to 63 take no part and code 0
+  for (int k = 0; k < 64; ++k) {
+    valid[k] = k < 48;
+    x[k] = valid[k] ? bf16_of(-4.0f + 0.125f * k) : bf16_of(1000.0f);
+  }
+  quantize_v_group_mid(x, valid, 64, &mid, q, nullptr);
+  expect("edge tile mid", mid, bf16_of(-1.0625f));
+  for (int k = 48; k < 64; ++k) expect("edge tile invalid code", (uint64_t)q[k], 0);
+
   // a non-finite element of a valid key reads +0 and raises the flag
   for (int k = 0; k < 32; ++k) x[k] = k == 4 ? 0xFF80u : bf16_of(1.0f + k);
   nonfinite = false;
