@@ -526,7 +526,8 @@ with the plain scheme, which the model keeps as an option for this comparison
 only. No descriptor field reaches that option. Target 3 is judged on the
 built scheme. A miss makes the script exit with 3, which
 ``ERROR_BOUND_KNOWN_MISS=1`` reports as the listed known issue, and any other
-failure still fails the target.
+failure still fails the target. The two schemes of a configuration run at
+once, and the whole target took 105 s on a loaded machine.
 
 Per-head relative RMS error in percent over 8 heads of 1,536 tokens:
 

@@ -61,16 +61,26 @@ def reference(session, q, k, v):
     return session.run(["out"], feeds)[0]
 
 
-def model(cli, work, q, k, v, group, scheme="built"):
+def start_model(cli, work, q, k, v, group, scheme):
+    """Starts one model run in a folder of its own and returns a function that waits for its output."""
     heads, lq, d = q.shape
     lk = k.shape[1]
+    work = work / scheme
     work.mkdir(parents=True, exist_ok=True)
     paths = [work / f"{name}.bin" for name in ("q", "k", "v", "out")]
     for path, tensor in zip(paths, (q, k, v)):
         tensor.astype("<u2").tofile(path)
-    subprocess.run([str(cli.resolve()), "job", str(heads), str(d), str(group), str(lq), str(lk), "0",
-                    *map(str, paths), scheme], check=True, capture_output=True)
-    return from_bf16(np.fromfile(paths[3], dtype="<u2").reshape(heads, lq, d))
+    process = subprocess.Popen([str(cli.resolve()), "job", str(heads), str(d), str(group), str(lq), str(lk),
+                                "0", *map(str, paths), scheme],
+                               stdout=subprocess.PIPE, stderr=subprocess.PIPE)
+
+    def finish():
+        _, error = process.communicate()
+        if process.returncode != 0:
+            raise RuntimeError(f"cit_cli {scheme} d={d} g={group} failed: {error.decode().strip()}")
+        return from_bf16(np.fromfile(paths[3], dtype="<u2").reshape(heads, lq, d))
+
+    return finish
 
 
 def per_head_error(seen, expected):
@@ -178,8 +188,10 @@ def main():
             q, k, v = inputs(kind, d)
             expected = reference(session, q, k, v)
             for group in GROUPS:
-                for scheme, name in SCHEMES:
-                    seen = model(args.cli, args.work, q, k, v, group, scheme)
+                # Both schemes run at once
+                runs = [start_model(args.cli, args.work, q, k, v, group, scheme) for scheme, _ in SCHEMES]
+                for (scheme, name), finish in zip(SCHEMES, runs):
+                    seen = finish()
                     errors = per_head_error(seen, expected)
                     text = " ".join(f"{100 * e:.2f}" for e in errors)
                     print(f"{kind:9} {d:4} {group:4} {name:17} {100 * errors.max():7.2f} "
