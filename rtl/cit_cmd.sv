@@ -58,8 +58,7 @@ module cit_cmd
     input logic       [NUM_JOB_TAGS-1:0] dma_cmd_rd_idle,
     input logic                          dma_cmd_err_valid,
     input dma_error_t                    dma_cmd_err,
-    input logic                          kvq_cmd_nonfinite_valid,
-    input job_tag_t                      kvq_cmd_nonfinite_tag,
+    input logic       [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite,
 
     // Performance inputs
     input logic                 dma_cmd_rd_beat,
@@ -270,8 +269,7 @@ module cit_cmd
       .dma_cmd_wr_idle          (dma_cmd_wr_idle),
       .dma_cmd_err_valid        (dma_cmd_err_valid),
       .dma_cmd_err              (dma_cmd_err),
-      .kvq_cmd_nonfinite_valid  (kvq_cmd_nonfinite_valid),
-      .kvq_cmd_nonfinite_tag    (kvq_cmd_nonfinite_tag),
+      .kvq_cmd_nonfinite        (kvq_cmd_nonfinite),
       .cmd_dma_wr_valid         (cmd_dma_wr_valid),
       .cmd_dma_wr_beat          (cmd_dma_wr_beat),
       .dma_cmd_wr_ready         (dma_cmd_wr_ready),

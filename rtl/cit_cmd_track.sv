@@ -40,8 +40,7 @@ module cit_cmd_track
     input logic       [NUM_JOB_TAGS-1:0] dma_cmd_wr_idle,
     input logic                          dma_cmd_err_valid,
     input dma_error_t                    dma_cmd_err,
-    input logic                          kvq_cmd_nonfinite_valid,
-    input job_tag_t                      kvq_cmd_nonfinite_tag,
+    input logic       [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite,
 
     // Completion records
     output logic         cmd_dma_wr_valid,
@@ -91,7 +90,6 @@ module cit_cmd_track
   logic     [NUM_JOB_TAGS-1:0]                   retire_onehot;
   logic     [NUM_JOB_TAGS-1:0][   NUM_CORES-1:0] jobend_set;
   logic     [NUM_JOB_TAGS-1:0]                   done_set;
-  logic     [NUM_JOB_TAGS-1:0]                   nonfinite_set;
   logic     [NUM_JOB_TAGS-1:0]                   bus_error_set;
   logic     [NUM_JOB_TAGS-1:0]                   accept_set;
   logic     [NUM_JOB_TAGS-1:0]                   record_set;
@@ -118,7 +116,6 @@ module cit_cmd_track
     alloc_onehot  = '0;
     retire_onehot = '0;
     jobend_set    = '0;
-    nonfinite_set = '0;
     bus_error_set = '0;
     accept_set    = '0;
     record_set    = '0;
@@ -129,7 +126,6 @@ module cit_cmd_track
     for (int c = 0; c < NUM_CORES; c++) begin
       jobend_set[core_cmd_jobend_tag[c]][c] = core_cmd_jobend_valid[c];
     end
-    nonfinite_set[kvq_cmd_nonfinite_tag] = kvq_cmd_nonfinite_valid;
     bus_error_set[dma_cmd_err.tag]       = dma_cmd_err_valid;
     // A drained job is done once the tile manager and the DMA writes are drained. The drained
     // flag counts only from two cycles after the hand-over, so a flag sampled before the tile
@@ -186,7 +182,7 @@ module cit_cmd_track
           recorded_q[t]     <= recorded_q[t] | record_set[t];
           done_q[t]         <= done_q[t] | done_set[t];
           // The non-finite bit keeps what was seen up to the abort
-          nonfinite_q[t]   <= nonfinite_q[t] | (nonfinite_set[t] & live_q[t] & ~aborted_q[t]);
+          nonfinite_q[t]   <= nonfinite_q[t] | (kvq_cmd_nonfinite[t] & live_q[t] & ~aborted_q[t]);
           bus_error_q[t]   <= bus_error_q[t] | (bus_error_set[t] & live_q[t]);
           jobend_seen_q[t] <= jobend_seen_q[t] | (jobend_set[t] & {NUM_CORES{live_q[t]}});
         end
@@ -298,7 +294,7 @@ module cit_cmd_track
   assign track_regs_record_written = retire;
   assign track_record_error = retire & dma_cmd_bresp_error;
   assign track_regs_bus_error = dma_cmd_err_valid;
-  assign track_regs_nonfinite = kvq_cmd_nonfinite_valid;
+  assign track_regs_nonfinite = kvq_cmd_nonfinite != '0;
   assign track_regs_failed_valid = retire & dma_cmd_bresp_error;
   assign track_regs_failed_tag = retire_tag;
   assign track_regs_failed_record = {

@@ -29,9 +29,8 @@ module cit_kvq
     output logic                            kvq_gbuf_dec_valid,
     output slot_ref_t                       kvq_gbuf_dec,
     input  logic                            gbuf_kvq_dec_ready,
-    // Non-finite input seen
-    output logic                            kvq_cmd_nonfinite_valid,
-    output job_tag_t                        kvq_cmd_nonfinite_tag,
+    // Non-finite input seen, by job tag
+    output logic         [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite,
     // Abort drain by job tag
     input  logic         [NUM_JOB_TAGS-1:0] cmd_unit_drain,
     output logic         [NUM_JOB_TAGS-1:0] kvq_stmu_drained
@@ -43,7 +42,10 @@ module cit_kvq
   localparam int unsigned MAXABS_LATENCY = 2 + FP_MUL_LATENCY + 1 + RECIP_LATENCY + 1;
   localparam int unsigned GROUP_WORDS = STAGE_ROW_WORDS;
   localparam int unsigned V_LEAD_WORDS = 17;
-  localparam int unsigned DATA_DEPTH = READ_LATENCY + MAXABS_LATENCY + GROUP_WORDS + V_LEAD_WORDS;
+  // The read credit also covers the words inside the rotation.
+  localparam int unsigned ROTATE_LATENCY = 23;
+  localparam int unsigned DATA_DEPTH = READ_LATENCY + MAXABS_LATENCY + GROUP_WORDS + V_LEAD_WORDS +
+      ROTATE_LATENCY;
   // A scale waits in its queue for the last word of its group, and groups are two words or more.
   localparam int unsigned SCALE_DEPTH = DATA_DEPTH / 2 + 8;
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 3);
@@ -147,44 +149,67 @@ module cit_kvq
 
   // READ SEQUENCER
   logic [DATA_COUNT_W-1:0] data_count;
+  logic [KVQ_ITEMS-1:0] item_head_dim_128;
+  logic mask_push;
+  kvq_data_entry_t mask_push_entry;
+  logic [NUM_JOB_TAGS-1:0] read_nonfinite;
   logic data_push;
   kvq_data_entry_t data_push_entry;
+  logic [NUM_JOB_TAGS-1:0] rotate_nonfinite;
   logic turn_done;
 
   cit_kvq_read #(
       .READ_LATENCY(READ_LATENCY),
       .DATA_DEPTH  (DATA_DEPTH)
   ) u_read (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .prep_valid             (prep_valid),
-      .prep_work              (prep_work),
-      .prep_bank              (prep_bank),
-      .prep_take              (prep_take),
-      .landed_count           (landed_count),
-      .main_valid             (main_valid),
-      .main_work              (main_work),
-      .main_bank              (main_bank),
-      .main_read_first        (main_read_first),
-      .read_handshake         (read_handshake),
-      .main_drop              (main_drop),
-      .dec_room               (dec_room),
-      .item_table             (item_table),
-      .issue_seq              (issue_seq),
-      .done_seq               (done_seq),
-      .turn_done              (turn_done),
-      .kvq_gbuf_rd_valid      (kvq_gbuf_rd_valid),
-      .kvq_gbuf_rd_req        (kvq_gbuf_rd_req),
-      .gbuf_kvq_rd_ready      (gbuf_kvq_rd_ready),
-      .gbuf_kvq_rdata         (gbuf_kvq_rdata),
-      .data_count             (data_count),
-      .data_push              (data_push),
-      .data_push_entry        (data_push_entry),
-      .item_dec_valid         (item_dec_valid),
-      .item_dec               (item_dec),
-      .kvq_cmd_nonfinite_valid(kvq_cmd_nonfinite_valid),
-      .kvq_cmd_nonfinite_tag  (kvq_cmd_nonfinite_tag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prep_valid       (prep_valid),
+      .prep_work        (prep_work),
+      .prep_bank        (prep_bank),
+      .prep_take        (prep_take),
+      .landed_count     (landed_count),
+      .main_valid       (main_valid),
+      .main_work        (main_work),
+      .main_bank        (main_bank),
+      .main_read_first  (main_read_first),
+      .read_handshake   (read_handshake),
+      .main_drop        (main_drop),
+      .dec_room         (dec_room),
+      .item_table       (item_table),
+      .item_head_dim_128(item_head_dim_128),
+      .issue_seq        (issue_seq),
+      .done_seq         (done_seq),
+      .turn_done        (turn_done),
+      .kvq_gbuf_rd_valid(kvq_gbuf_rd_valid),
+      .kvq_gbuf_rd_req  (kvq_gbuf_rd_req),
+      .gbuf_kvq_rd_ready(gbuf_kvq_rd_ready),
+      .gbuf_kvq_rdata   (gbuf_kvq_rdata),
+      .data_count       (data_count),
+      .data_push        (data_push),
+      .mask_push        (mask_push),
+      .mask_push_entry  (mask_push_entry),
+      .item_dec_valid   (item_dec_valid),
+      .item_dec         (item_dec),
+      .read_nonfinite   (read_nonfinite)
   );
+
+  // ROTATION OF Q AND K
+  cit_kvq_rotate #(
+      .LATENCY(ROTATE_LATENCY)
+  ) u_rotate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .item_table       (item_table),
+      .item_head_dim_128(item_head_dim_128),
+      .in_valid         (mask_push),
+      .in_entry         (mask_push_entry),
+      .out_valid        (data_push),
+      .out_entry        (data_push_entry),
+      .out_nonfinite    (rotate_nonfinite)
+  );
+
+  assign kvq_cmd_nonfinite = read_nonfinite | rotate_nonfinite;
 
   // MAX-ABS PATH AND INPUT QUEUE
   logic quant_room;

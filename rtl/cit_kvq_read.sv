@@ -26,6 +26,7 @@ module cit_kvq_read
     input  logic                                                        dec_room,
     // Issued items
     output kvq_item_table_t                                             item_table,
+    output logic            [      KVQ_ITEMS-1:0]                       item_head_dim_128,
     output kvq_seq_t                                                    issue_seq,
     input  kvq_seq_t                                                    done_seq,
     input  logic                                                        turn_done,
@@ -34,20 +35,20 @@ module cit_kvq_read
     output gbuf_rd_req_t                                                kvq_gbuf_rd_req,
     input  logic                                                        gbuf_kvq_rd_ready,
     input  gbuf_word_t                                                  gbuf_kvq_rdata,
-    // Masked words into the input queue
+    // Masked words to the rotation, and their push into the input queue
     input  logic            [   DATA_COUNT_W-1:0]                       data_count,
-    output logic                                                        data_push,
-    output kvq_data_entry_t                                             data_push_entry,
+    input  logic                                                        data_push,
+    output logic                                                        mask_push,
+    output kvq_data_entry_t                                             mask_push_entry,
     output logic                                                        item_dec_valid,
     output kvq_dec_entry_t                                              item_dec,
-    // Non-finite input seen
-    output logic                                                        kvq_cmd_nonfinite_valid,
-    output job_tag_t                                                    kvq_cmd_nonfinite_tag
+    // Non-finite input seen, by job tag
+    output logic            [   NUM_JOB_TAGS-1:0]                       read_nonfinite
 );
 
   localparam int unsigned READ_INDEX_W = $clog2(KVQ_TILE_WORDS);
   localparam int unsigned ITEMS_IN_FLIGHT = KVQ_ITEMS - 2;
-  localparam int unsigned INFLIGHT_W = $clog2(READ_LATENCY + 3);
+  localparam int unsigned INFLIGHT_W = DATA_COUNT_W;
   localparam int unsigned V_COUNT_W = 2;
 
   // MAIN READ SEQUENCER
@@ -70,6 +71,7 @@ module cit_kvq_read
       main_work.stage_beats;
   assign main_read_first = read_index_q == '0;
   assign read_last = read_index_q == READ_INDEX_W'(KVQ_TILE_WORDS - 1);
+  // A word counts from its read until it enters the input queue, which covers the rotation.
   // The input queue's head buffer adds two entries beyond its RAM depth.
   assign read_credit = (32'(data_count) + 32'(reads_inflight_q)) < DATA_DEPTH + 2;
 
@@ -128,7 +130,9 @@ module cit_kvq_read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_table <= '0;
+      item_head_dim_128 <= '0;
     end else if (prep_take) begin
+      item_head_dim_128[issue_seq] <= prep_work.head_dim_128;
       item_table[issue_seq] <= '{
           tag: prep_work.tag,
           kind: prep_work.kind,
@@ -210,27 +214,26 @@ module cit_kvq_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_push <= 1'b0;
-      kvq_cmd_nonfinite_valid <= 1'b0;
-      kvq_cmd_nonfinite_tag <= '0;
+      mask_push <= 1'b0;
+      read_nonfinite <= '0;
     end else begin
-      data_push <= return_valid;
-      kvq_cmd_nonfinite_valid <= return_valid && return_lanes_active && (return_nonfinite != '0);
-      if (return_valid) begin
-        kvq_cmd_nonfinite_tag <= return_item.tag;
+      mask_push <= return_valid;
+      for (int t = 0; t < NUM_JOB_TAGS; t++) begin
+        read_nonfinite[t] <= return_valid && return_lanes_active && (return_nonfinite != '0) &&
+            (return_item.tag == job_tag_t'(t));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (return_valid) begin
-      data_push_entry <= '{meta: return_meta, data: return_masked};
+      mask_push_entry <= '{meta: return_meta, data: return_masked};
     end
   end
 
   // The staging slot is released after the item's last word has been read back.
-  assign masked_item = item_table[data_push_entry.meta.seq];
-  assign item_dec_valid = data_push && data_push_entry.meta.last;
+  assign masked_item = item_table[mask_push_entry.meta.seq];
+  assign item_dec_valid = mask_push && mask_push_entry.meta.last;
   assign item_dec = '{tag: masked_item.tag, stage: masked_item.stage};
 
 endmodule

@@ -32,6 +32,9 @@ rtl/cit_kvq_match.sv
 rtl/cit_kvq_pack.sv
 rtl/cit_kvq_quant.sv
 rtl/cit_kvq_read.sv
+rtl/cit_kvq_rotate.sv
+rtl/cit_kvq_rotate_cross.sv
+rtl/cit_kvq_rotate_round.sv
 rtl/cit_kvq_rowmax.sv
 rtl/cit_kvq_scale.sv
 rtl/cit_kvq_turn.sv

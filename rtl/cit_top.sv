@@ -98,8 +98,7 @@ module cit_top
   logic            [NUM_JOB_TAGS-1:0]    dma_cmd_rd_idle;
   logic                                  dma_cmd_err_valid;
   dma_error_t                            dma_cmd_err;
-  logic                                  kvq_cmd_nonfinite_valid;
-  job_tag_t                              kvq_cmd_nonfinite_tag;
+  logic            [NUM_JOB_TAGS-1:0]    kvq_cmd_nonfinite;
   logic                                  dma_cmd_rd_beat;
   logic                                  dma_cmd_wr_beat;
   logic            [   NUM_CORES-1:0]    core_cmd_mac_active;
@@ -208,8 +207,7 @@ module cit_top
       .dma_cmd_rd_idle        (dma_cmd_rd_idle),
       .dma_cmd_err_valid      (dma_cmd_err_valid),
       .dma_cmd_err            (dma_cmd_err),
-      .kvq_cmd_nonfinite_valid(kvq_cmd_nonfinite_valid),
-      .kvq_cmd_nonfinite_tag  (kvq_cmd_nonfinite_tag),
+      .kvq_cmd_nonfinite      (kvq_cmd_nonfinite),
       .dma_cmd_rd_beat        (dma_cmd_rd_beat),
       .dma_cmd_wr_beat        (dma_cmd_wr_beat),
       .core_cmd_mac_active    (core_cmd_mac_active),
@@ -386,8 +384,7 @@ module cit_top
       .kvq_gbuf_dec_valid     (kvq_gbuf_dec_valid),
       .kvq_gbuf_dec           (kvq_gbuf_dec),
       .gbuf_kvq_dec_ready     (gbuf_kvq_dec_ready),
-      .kvq_cmd_nonfinite_valid(kvq_cmd_nonfinite_valid),
-      .kvq_cmd_nonfinite_tag  (kvq_cmd_nonfinite_tag),
+      .kvq_cmd_nonfinite      (kvq_cmd_nonfinite),
       .cmd_unit_drain         (cmd_unit_drain),
       .kvq_stmu_drained       (kvq_stmu_drained)
   );

@@ -1,15 +1,17 @@
 // Test plan cover points of job completion.
-module cit_track_cover (
+module cit_track_cover
+  import cit_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic track_regs_bus_error,
     input logic track_regs_nonfinite,
     input logic track_record_error,
-    input logic kvq_cmd_nonfinite_valid
+    input logic [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite
 );
 
   nonfinite_input_c :
-  cover property (@(posedge clk) disable iff (!rst_n) kvq_cmd_nonfinite_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) kvq_cmd_nonfinite != '0);
 
   nonfinite_status_c :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(track_regs_nonfinite));
@@ -28,6 +30,6 @@ bind cit_cmd_track cit_track_cover u_track_cover (
     .track_regs_bus_error   (track_regs_bus_error),
     .track_regs_nonfinite   (track_regs_nonfinite),
     .track_record_error     (track_record_error),
-    .kvq_cmd_nonfinite_valid(kvq_cmd_nonfinite_valid)
+    .kvq_cmd_nonfinite      (kvq_cmd_nonfinite)
 );
 

@@ -38,8 +38,7 @@ module cit_drain_checker
     input logic         kvq_gbuf_wr_valid,
     input gbuf_wr_req_t kvq_gbuf_wr_req,
     input logic         gbuf_kvq_wr_ready,
-    input logic         kvq_cmd_nonfinite_valid,
-    input job_tag_t     kvq_cmd_nonfinite_tag,
+    input logic         [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite,
 
     // DMA
     input logic         dma_gbuf_wr_valid,
@@ -236,7 +235,7 @@ module cit_drain_checker
     assert property (kvq_window[tag] && kvq_write_accept && kvq_write_hit.found &&
                      kvq_owned_q[kvq_write_hit.slot] |-> kvq_owner_q[kvq_write_hit.slot] != TAG);
     kvq_nonfinite_after_drained_a :
-    assert property (kvq_window[tag] |-> !(kvq_cmd_nonfinite_valid && kvq_cmd_nonfinite_tag == TAG));
+    assert property (kvq_window[tag] |-> !kvq_cmd_nonfinite[tag]);
 
     // DMA reads
     dma_landing_after_idle_a :
@@ -327,8 +326,7 @@ bind cit_top cit_drain_checker u_drain_checker (
     .kvq_gbuf_wr_valid      (kvq_gbuf_wr_valid),
     .kvq_gbuf_wr_req        (kvq_gbuf_wr_req),
     .gbuf_kvq_wr_ready      (gbuf_kvq_wr_ready),
-    .kvq_cmd_nonfinite_valid(kvq_cmd_nonfinite_valid),
-    .kvq_cmd_nonfinite_tag  (kvq_cmd_nonfinite_tag),
+    .kvq_cmd_nonfinite      (kvq_cmd_nonfinite),
     .dma_gbuf_wr_valid      (dma_gbuf_wr_valid),
     .dma_gbuf_wr_req        (dma_gbuf_wr_req),
     .gbuf_dma_wr_ready      (gbuf_dma_wr_ready),
