@@ -1,4 +1,5 @@
-// Quantizer unit test: queued Q, K and V items against the model's group quantization, with service times.
+// Quantizer unit test: queued Q, K and V items against the model's rotation and group quantization, with service
+// times.
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -182,16 +183,24 @@ void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
     const int d = item.head_dim_128 ? 128 : 64;
     const int width = std::min(item.group, d);
     const int scale_base = item.kind == kKindK ? 384 : 256;
+    const int shift = cit::rotation_shift(format, d);
     for (int r = 0; r < kTileKeys; ++r) {
       const int row = item.kind == kKindQ ? r + (item.dest_upper ? 64 : 0) : r;
+      // Each head of the row is rotated before its groups are quantized
+      uint8_t row_valid[kLanes];
+      uint16_t rotated[kLanes];
+      for (int l = 0; l < kLanes; ++l) row_valid[l] = r < item.rows && lane_active(item, l);
+      for (int head = 0; head < kLanes / d; ++head) {
+        cit::rotate_head(&tile[r][head * d], &row_valid[head * d], d, shift, &rotated[head * d], nullptr);
+      }
       for (int g = 0; g < kLanes / width; ++g) {
         uint16_t x[128];
         uint8_t valid[128];
         int32_t q[128];
         for (int i = 0; i < width; ++i) {
           const int l = g * width + i;
-          x[i] = tile[r][l];
-          valid[i] = r < item.rows && lane_active(item, l);
+          x[i] = rotated[l];
+          valid[i] = row_valid[l];
         }
         const uint16_t scale = cit::quantize_group_bf16(format, x, valid, width, q, nullptr);
         for (int i = 0; i < width; ++i) {
