@@ -526,10 +526,29 @@ the input FIFO, which the read credit covers, so beats of a draining tag flow
 through it and are dropped at the write as before. The read credit counts
 every beat from its read until it leaves the input FIFO, so at one read per
 cycle the rotation's 23 cycles hold 23 more beats, and the FIFO
-(``DATA_DEPTH``) grows by as many entries, from 48 to 71. Its RAM then maps
-to the 128-word macros (Implementation, RAM mapping). The row max-abs path,
-the scale FIFO and the lane quantizers take rotated BF16 beats and are
-unchanged.
+(``DATA_DEPTH``) grows by as many entries, from 48 to 71 at a read latency
+of 4 and from 49 to 72 at the built latency of 5. Its RAM then maps to the
+128-word macros (Implementation, RAM mapping). The row max-abs path, the
+scale FIFO and the lane quantizers take rotated BF16 beats and are unchanged.
+
+The rotation is built. ``cit_kvq_rotate`` holds the row buffer, the
+alignment, the in-beat stages and a side pipeline that carries each beat's
+word fields and alignment exponent through the fixed 15 cycles after the row
+buffer. The three cross-beat stages are instances of
+``cit_kvq_rotate_cross``, and the rounding is ``cit_kvq_rotate_round``. We
+take the item's kind and tag from the item table, and its head dimension from
+one bit per sequence number that the read sequencer keeps beside the table.
+The staging slot is still released when the item's last word passes the
+masking register.
+
+``make test-kvqrot`` drives the module alone with the worked rows of
+Numerics, Rotation of Q and K, zero and masked rows, d = 64 with one head
+masked, large, subnormal and non-finite lanes, exponents near 254 and near 1,
+and random rows with bubbles between and inside rows. It checks every beat bit
+for bit against the model's ``rotate_head``, its leaving cycle and the
+non-finite bits.
+``make test-kvq`` runs the quantizer with the rotation and checks its Q and K
+codes against the model's rotation followed by group quantization.
 
 V middles in the quantizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -108,6 +108,7 @@ struct Item {
   uint64_t first_read = 0, last_read = 0;
   // Abort drain: never sent, or sent before or during a drain of its tag, landing given up
   bool skipped = false, droppable = false, abandoned = false;
+  bool read_when_drained = false;  // its tag was drained after it had read some words
   int stage_beats = 0;
 };
 
@@ -250,6 +251,10 @@ struct Bench {
   size_t land_lead = 0;
   // Drains of one tag each, raised when the given number of items are done
   std::deque<size_t> drain_points;
+  // Drains of the tag of an item that is part-way through its reads
+  std::deque<size_t> read_drains;
+  size_t reading_item = SIZE_MAX;
+  int reading_offset = 0;
   bool draining = false;
   int drain_tag = 0;
   uint64_t drain_cycle = 0, drained_cycles = 0;
@@ -328,6 +333,15 @@ struct Bench {
       drain_tag = items[next_done + 1].tag;
       drain_cycle = cycle;
       drained_cycles = 0;
+      for (size_t i = next_done; i < next_work; ++i) items[i].droppable |= items[i].tag == drain_tag;
+    } else if (!draining && !read_drains.empty() && reading_item == read_drains.front() &&
+               reading_offset >= kTileReads / 4 && reading_item + 1 < next_work) {
+      read_drains.pop_front();
+      draining = true;
+      drain_tag = items[reading_item].tag;
+      drain_cycle = cycle;
+      drained_cycles = 0;
+      items[reading_item].read_when_drained = true;
       for (size_t i = next_done; i < next_work; ++i) items[i].droppable |= items[i].tag == drain_tag;
     } else if (draining && cycle > drain_cycle + 40 && drained_cycles >= 2) {
       draining = false;
@@ -430,6 +444,15 @@ struct Bench {
       if (reads % kTileReads == 0) reader.first_read = cycle;
       reader.last_read = cycle;
       ++reads;
+      // The reader is the latest item sent with the staging slot of the address
+      const int address = int(top->kvq_gbuf_rd_req);
+      for (size_t i = next_work; i-- > next_done;) {
+        if (!items[i].skipped && items[i].stage_slot == address / kStageSlotWords) {
+          reading_item = i;
+          reading_offset = address % kStageSlotWords;
+          break;
+        }
+      }
     }
     if (top->kvq_gbuf_wr_valid && top->gbuf_kvq_wr_ready) check_write();
     if (top->kvq_gbuf_dec_valid && top->gbuf_kvq_dec_ready) check_dec();
@@ -696,6 +719,47 @@ int main(int argc, char** argv) {
     std::printf("drain stream: %zu items, %zu not sent or dropped\n", bench.items.size() - first, dropped);
     if (ok && (dropped == 0 || !bench.drain_points.empty())) {
       bench.fail("the drains dropped no item");
+      ok = false;
+    }
+  }
+
+  // Drains of the tag of an item that is part-way through its reads, with an item of another tag
+  // queued behind it: the item reads to the end with its writes and done dropped, and the items
+  // behind it complete
+  if (ok) {
+    bench.read_ready = 100;
+    bench.write_ready = 80;
+    bench.dec_ready = 80;
+    bench.land_rate = 100;
+    const size_t first = bench.items.size();
+    const std::vector<Kind> kinds = {kKindK, kKindV, kKindQ, kKindK, kKindV, kKindQ, kKindK, kKindV, kKindK, kKindV};
+    const std::vector<int> tags = {0, 1, 0, 2, 0, 3, 0, 0, 2, 0};
+    for (int i = 0; i < int(kinds.size()); ++i) {
+      const Shape& shape = shapes[(i * 3) % shapes.size()];
+      const int item_tag = tags[i];
+      const int slot = kinds[i] == kKindQ ? kFirstQSlot + i % 4 : kv_slot;
+      Item item = make_item(kinds[i], shape.d128, shape.group, shape.rows, shape.upper, slot, item_tag);
+      item.dest_upper = kinds[i] == kKindQ && (i & 1) != 0;
+      bench.items.push_back(item);
+      if (kinds[i] == kKindV) kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+    }
+    // A V item on its way to the corner turn, a Q item and a K item, each of a tag of its own
+    bench.read_drains = {first + 1, first + 5, first + 8};
+    ok = bench.run(4'000'000);
+    size_t reading_drops = 0;
+    for (size_t i = first; i < bench.items.size(); ++i) {
+      const Item& item = bench.items[i];
+      if (!item.read_when_drained) continue;
+      if (item.done_cycle != UINT64_MAX) {
+        bench.fail("item " + std::to_string(i) + " sent its done after its tag was drained");
+        ok = false;
+      }
+      ++reading_drops;
+    }
+    std::printf("drain while reading stream: %zu items, %zu drained part-way through their reads\n",
+                bench.items.size() - first, reading_drops);
+    if (ok && (reading_drops != 3 || !bench.read_drains.empty())) {
+      bench.fail("the drains while reading did not all take place");
       ok = false;
     }
   }
