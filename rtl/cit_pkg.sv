@@ -43,7 +43,7 @@ package cit_pkg;
 
   localparam int unsigned NUM_STAGE_SLOTS = 4;
   localparam int unsigned NUM_Q_SLOTS = 4;
-  localparam int unsigned NUM_KV_SLOTS = 31;
+  localparam int unsigned NUM_KV_SLOTS = 30;
   localparam int unsigned NUM_SLOTS = NUM_STAGE_SLOTS + NUM_Q_SLOTS + NUM_KV_SLOTS;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
   localparam int unsigned GEN_W = 4;  // grant generation
@@ -51,7 +51,7 @@ package cit_pkg;
 
   localparam int unsigned STAGE_SLOT_WORDS = 512;  // 64 rows x 8 words of BF16
   localparam int unsigned Q_SLOT_WORDS = 288;
-  localparam int unsigned KV_SLOT_WORDS = 416;
+  localparam int unsigned KV_SLOT_WORDS = 432;
   localparam int unsigned STAGE_BASE = 0;
   localparam int unsigned Q_BASE = STAGE_BASE + NUM_STAGE_SLOTS * STAGE_SLOT_WORDS;
   localparam int unsigned KV_BASE = Q_BASE + NUM_Q_SLOTS * Q_SLOT_WORDS;
@@ -68,6 +68,7 @@ package cit_pkg;
   localparam int unsigned V_OFFSET = 256;  // lane-major, 64 INT4 keys per word
   localparam int unsigned K_SCALE_OFFSET = 384;  // 4 tokens per word, 4 BF16 groups per token
   localparam int unsigned V_SCALE_OFFSET = 400;  // 8 lanes per word, 2 BF16 key groups per lane
+  localparam int unsigned V_MID_OFFSET = 416;  // V middles, laid out as the V scales
 
   typedef logic [GBUF_ADDR_W-1:0] gbuf_addr_t;
   typedef logic [GBUF_WORD_W-1:0] gbuf_word_t;
