@@ -19,8 +19,8 @@
 namespace {
 
 constexpr int kCores = 4;
-constexpr int kKvSlots = 31;
-constexpr int kSlots = 39;
+constexpr int kKvSlots = 30;
+constexpr int kSlots = 38;
 
 struct Shape {
   int t, h, w;
