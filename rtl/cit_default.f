@@ -35,6 +35,7 @@ rtl/cit_kvq_read.sv
 rtl/cit_kvq_rowmax.sv
 rtl/cit_kvq_scale.sv
 rtl/cit_kvq_turn.sv
+rtl/cit_kvq_vmid.sv
 rtl/cit_kvq_vscale.sv
 rtl/cit_kvq_wordq.sv
 rtl/cit_kvq_work.sv

@@ -50,9 +50,9 @@ module cit_kvq
 
   // WORK QUEUE, LANDING SNOOP AND DRAIN
   logic [NUM_STAGE_SLOTS-1:0][KVQ_BEAT_COUNT_W-1:0] landed_count;
-  logic [KVQ_STAGE_SEL_W-1:0] vmax_slot;
-  logic [2:0] vmax_block;
-  logic [1:0][15:0][14:0] vmax_pair;
+  logic [KVQ_STAGE_SEL_W-1:0] vbound_slot;
+  logic [2:0] vbound_block;
+  kvq_bound_t [1:0][15:0] vbound_pair;
   logic prep_start;
   logic prep_start_bank;
   logic vscale_busy;
@@ -84,9 +84,9 @@ module cit_kvq
       .dma_kvq_land_valid (dma_kvq_land_valid),
       .dma_kvq_land       (dma_kvq_land),
       .landed_count       (landed_count),
-      .max_slot           (vmax_slot),
-      .max_block          (vmax_block),
-      .max_pair           (vmax_pair),
+      .bound_slot         (vbound_slot),
+      .bound_block        (vbound_block),
+      .bound_pair         (vbound_pair),
       .prep_start         (prep_start),
       .prep_start_bank    (prep_start_bank),
       .vscale_busy        (vscale_busy),
@@ -115,14 +115,15 @@ module cit_kvq
       .kvq_stmu_drained   (kvq_stmu_drained)
   );
 
-  // V SCALE PREPARATION
+  // V MIDDLE AND SCALE PREPARATION
   logic [KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0] prepared;
   logic inverse_read;
   logic [4:0] inverse_address;
   fp32_t [KVQ_BLOCK_LANES-1:0] inverse_data;
-  logic vscale_read;
-  logic [4:0] vscale_address;
-  gbuf_word_t vscale_data;
+  bf16_t [KVQ_BLOCK_LANES-1:0] middle_data;
+  logic vstore_read;
+  logic [5:0] vstore_address;
+  gbuf_word_t vstore_data;
 
   cit_kvq_vscale u_vscale (
       .clk             (clk),
@@ -134,15 +135,16 @@ module cit_kvq
       .start_bank      (prep_start_bank),
       .busy            (vscale_busy),
       .prepared        (prepared),
-      .max_slot        (vmax_slot),
-      .max_block       (vmax_block),
-      .max_pair        (vmax_pair),
+      .bound_slot      (vbound_slot),
+      .bound_block     (vbound_block),
+      .bound_pair      (vbound_pair),
       .inverse_read    (inverse_read),
       .inverse_address (inverse_address),
       .inverse_data    (inverse_data),
-      .scale_read      (vscale_read),
-      .scale_address   (vscale_address),
-      .scale_data      (vscale_data)
+      .middle_data     (middle_data),
+      .store_read      (vstore_read),
+      .store_address   (vstore_address),
+      .store_data      (vstore_data)
   );
 
   // READ SEQUENCER
@@ -242,6 +244,7 @@ module cit_kvq
       .word_is_v      (word_is_v),
       .word_is_k      (word_is_k),
       .inverse_data   (inverse_data),
+      .middle_data    (middle_data),
       .v_row_valid    (v_row_valid),
       .v_row          (v_row),
       .v_block        (v_block),
@@ -266,9 +269,9 @@ module cit_kvq
       .v_code             (v_code),
       .v_last             (v_last),
       .v_seq              (v_seq),
-      .scale_read         (vscale_read),
-      .scale_address      (vscale_address),
-      .scale_data         (vscale_data),
+      .store_read         (vstore_read),
+      .store_address      (vstore_address),
+      .store_data         (vstore_data),
       .bank_release_valid (bank_release_valid),
       .bank_release       (bank_release),
       .turn_done          (turn_done),

@@ -1,4 +1,4 @@
-// Quantizer lanes: sixteen elements times their inverse scale, rounded and clamped.
+// Quantizer lanes: elements less their V middle, times their inverse scale, rounded and clamped.
 module cit_kvq_lane
   import cit_pkg::*;
   import cit_fp_pkg::*;
@@ -10,36 +10,101 @@ module cit_kvq_lane
     input  logic                         rst_n,
     input  logic                         in_valid,
     input  logic  [LANE_COUNT-1:0][15:0] in_data,     // BF16 elements
+    input  logic                         in_center,   // subtract the middles (V)
+    input  bf16_t [LANE_COUNT-1:0]       in_middle,
     input  fp32_t [LANE_COUNT-1:0]       in_inverse,
     input  logic  [           7:0]       in_qmax,     // 7 or 127
+    input  logic                         in_keep,     // clear for an invalid key row
     input  logic  [    META_W-1:0]       in_meta,
     output logic                         out_valid,
     output logic  [LANE_COUNT-1:0][ 7:0] out_code,    // signed
     output logic  [    META_W-1:0]       out_meta
 );
 
+  localparam int unsigned SUB_STAGES = FP_ADD_LATENCY;
   localparam int unsigned MUL_STAGES = FP_MUL_LATENCY;
 
   typedef struct packed {
     logic [META_W-1:0] meta;
     logic [7:0]        qmax;
+    logic              keep;
   } lane_side_t;
+
+  typedef struct packed {
+    lane_side_t                  side;
+    logic                        center;
+    fp32_t [LANE_COUNT-1:0]      inverse;
+    logic [LANE_COUNT-1:0][15:0] data;
+  } sub_side_t;
+
+  // ELEMENT LESS MIDDLE
+  // Q and K words pass the subtractors as a delay of the same length.
+  logic [SUB_STAGES-1:0] sub_valid_q;
+  sub_side_t [SUB_STAGES-1:0] sub_side_q;
+  logic sub_enable;
+  fp32_t [LANE_COUNT-1:0] sub_difference;
+  sub_side_t sub_in;
+  sub_side_t sub_out;
+  fp32_t [LANE_COUNT-1:0] centered;
+
+  assign sub_enable = in_valid || (sub_valid_q != '0);
+  assign sub_in = '{
+          side: '{meta: in_meta, qmax: in_qmax, keep: in_keep},
+          center: in_center,
+          inverse: in_inverse,
+          data: in_data
+      };
+
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_sub
+    cit_fp32_add u_sub (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (sub_enable),
+        .a    (bf16_to_fp32(in_data[lane])),
+        .b    ({~in_middle[lane][15], in_middle[lane][14:0], 16'h0000}),
+        .y    (sub_difference[lane])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_valid_q <= '0;
+    end else if (sub_enable) begin
+      sub_valid_q <= {sub_valid_q[SUB_STAGES-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sub_enable) begin
+      sub_side_q <= {sub_side_q[SUB_STAGES-2:0], sub_in};
+    end
+  end
+
+  assign sub_out = sub_side_q[SUB_STAGES-1];
+
+  always_comb begin
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+      centered[lane] = sub_out.center ? sub_difference[lane] : bf16_to_fp32(sub_out.data[lane]);
+    end
+  end
 
   // ELEMENT TIMES INVERSE
   logic [MUL_STAGES-1:0] mul_valid_q;
   lane_side_t [MUL_STAGES-1:0] mul_side_q;
   logic mul_enable;
   fp32_t [LANE_COUNT-1:0] mul_product;
+  logic sub_out_valid;
 
-  assign mul_enable = in_valid || (mul_valid_q != '0);
+  assign sub_out_valid = sub_valid_q[SUB_STAGES-1];
+  assign mul_enable = sub_out_valid || (mul_valid_q != '0);
 
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_lane
     cit_fp32_mul u_mul (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (mul_enable),
-        .a    (bf16_to_fp32(in_data[lane])),
-        .b    (in_inverse[lane]),
+        .a    (centered[lane]),
+        .b    (sub_out.inverse[lane]),
         .y    (mul_product[lane])
     );
   end
@@ -48,13 +113,13 @@ module cit_kvq_lane
     if (!rst_n) begin
       mul_valid_q <= '0;
     end else if (mul_enable) begin
-      mul_valid_q <= {mul_valid_q[MUL_STAGES-2:0], in_valid};
+      mul_valid_q <= {mul_valid_q[MUL_STAGES-2:0], sub_out_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     if (mul_enable) begin
-      mul_side_q <= {mul_side_q[MUL_STAGES-2:0], {in_meta, in_qmax}};
+      mul_side_q <= {mul_side_q[MUL_STAGES-2:0], sub_out.side};
     end
   end
 
@@ -88,7 +153,9 @@ module cit_kvq_lane
     end
   end
 
-  // CLAMP AND SIGN
+  // CLAMP, SIGN AND KEY MASK
+  // A masked row reads as +0, which would code the negated middle, so its codes are forced
+  // to 0 here.
   logic clamp_valid_q;
   logic [META_W-1:0] clamp_meta_q;
   logic [LANE_COUNT-1:0][7:0] clamp_code_q;
@@ -113,7 +180,13 @@ module cit_kvq_lane
     if (round_valid_q) begin
       clamp_meta_q <= round_side_q.meta;
       for (int lane = 0; lane < LANE_COUNT; lane++) begin
-        clamp_code_q[lane] <= round_sign_q[lane] ? -clamp_magnitude[lane] : clamp_magnitude[lane];
+        if (!round_side_q.keep) begin
+          clamp_code_q[lane] <= '0;
+        end else if (round_sign_q[lane]) begin
+          clamp_code_q[lane] <= -clamp_magnitude[lane];
+        end else begin
+          clamp_code_q[lane] <= clamp_magnitude[lane];
+        end
       end
     end
   end

@@ -54,6 +54,24 @@ package cit_kvq_pkg;
     slot_ref_t stage;
   } kvq_dec_entry_t;
 
+  // Largest and smallest landed V element of one lane and key half
+  typedef struct packed {
+    bf16_t hi;
+    bf16_t lo;
+  } kvq_bound_t;
+
+  localparam bf16_t KVQ_BOUND_HI_CLEAR = 16'hFF80;  // -inf
+  localparam bf16_t KVQ_BOUND_LO_CLEAR = 16'h7F80;  // +inf
+
+  // Sign-magnitude order of BF16 as an unsigned key, -0 below +0
+  function automatic logic [15:0] kvq_bf16_key(bf16_t x);
+    return x[15] ? ~x : {1'b1, x[14:0]};
+  endfunction
+
+  function automatic logic kvq_bf16_lt(bf16_t a, bf16_t b);
+    return kvq_bf16_key(a) < kvq_bf16_key(b);
+  endfunction
+
   function automatic logic [1:0] kvq_group_shift(group_e group, logic head_dim_128);
     case (group)
       GROUP_32: return 2'd1;

@@ -16,6 +16,7 @@ module cit_kvq_quant
     input  logic                                        word_is_v,
     input  logic                                        word_is_k,
     input  fp32_t            [KVQ_BLOCK_LANES-1:0]      inverse_data,
+    input  bf16_t            [KVQ_BLOCK_LANES-1:0]      middle_data,
     // Quantized V rows for the corner turn
     output logic                                        v_row_valid,
     output logic             [                5:0]      v_row,
@@ -31,9 +32,10 @@ module cit_kvq_quant
     input  logic                                        pack_ready
 );
 
-  localparam int unsigned WRITE_DEPTH = 14;  // stays within the flop array limit
+  localparam int unsigned WRITE_DEPTH = 16;  // stays within the flop array limit
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
-  localparam int unsigned LANE_LATENCY = FP_MUL_LATENCY + 3;  // pick, multiply, round, clamp
+  // pick, subtract, multiply, round, clamp
+  localparam int unsigned LANE_LATENCY = FP_ADD_LATENCY + FP_MUL_LATENCY + 3;
   localparam int unsigned INFLIGHT_W = $clog2(LANE_LATENCY + 2);
 
   typedef struct packed {
@@ -65,6 +67,7 @@ module cit_kvq_quant
   logic pick_is_v_q;
   logic pick_is_k_q;
   fp32_t [KVQ_BLOCK_LANES-1:0] lane_inverse;
+  bf16_t [KVQ_BLOCK_LANES-1:0] lane_middle;
   lane_meta_t quant_meta;
   logic [KVQ_BLOCK_LANES-1:0][7:0] quant_code;
 
@@ -86,8 +89,9 @@ module cit_kvq_quant
     end
   end
 
-  // V inverse data arrives from its RAM in the pick cycle.
+  // V inverse and middle data arrive from their RAMs in the pick cycle.
   assign lane_inverse = pick_is_v_q ? inverse_data : {KVQ_BLOCK_LANES{pick_inverse_q}};
+  assign lane_middle  = pick_is_v_q ? middle_data : '0;
 
   cit_kvq_lane #(
       .LANE_COUNT(KVQ_BLOCK_LANES),
@@ -97,8 +101,11 @@ module cit_kvq_quant
       .rst_n     (rst_n),
       .in_valid  (pick_valid_q),
       .in_data   (pick_data_q),
+      .in_center (pick_is_v_q),
+      .in_middle (lane_middle),
       .in_inverse(lane_inverse),
       .in_qmax   (pick_is_k_q ? 8'd127 : 8'd7),
+      .in_keep   (pick_meta_q.meta.row_active),
       .in_meta   (pick_meta_q),
       .out_valid (quant_out_valid),
       .out_code  (quant_code),

@@ -1,4 +1,4 @@
-// V corner turn: key rows in, lane-major words and the V scale words out.
+// V corner turn: key rows in, lane-major words and the V scale and middle words out.
 module cit_kvq_turn
   import cit_pkg::*;
 #(
@@ -15,10 +15,10 @@ module cit_kvq_turn
     input gbuf_addr_t in_dest,
     input logic [SEQ_W-1:0] in_seq,
     input logic in_bank,  // scale store of the item
-    // Scale words, entry {store, word}
-    output logic scale_read,
-    output logic [4:0] scale_address,
-    input gbuf_word_t scale_data,
+    // Scale and middle words, entry {store, middle, word}
+    output logic store_read,
+    output logic [5:0] store_address,
+    input gbuf_word_t store_data,
     // Write stream
     output logic out_valid,
     output gbuf_wr_req_t out_req,
@@ -26,14 +26,16 @@ module cit_kvq_turn
     output logic [SEQ_W-1:0] out_seq,
     input logic out_ready,
     output logic drain_done,  // last bank read of the item
-    output logic scale_released  // scale words read, the scale store may be rewritten
+    output logic store_released  // scale and middle words read, the store may be rewritten
 );
 
   localparam int unsigned BANKS = 16;
   localparam int unsigned BANK_DEPTH = LANES;
   localparam int unsigned SEGMENT_W = 16;  // four INT4 keys of one lane
   localparam int unsigned SCALE_WORDS = 16;
-  localparam int unsigned DRAIN_STEPS = SCALE_WORDS + LANES;
+  localparam int unsigned MIDDLE_WORDS = 16;
+  localparam int unsigned STORE_WORDS = SCALE_WORDS + MIDDLE_WORDS;
+  localparam int unsigned DRAIN_STEPS = STORE_WORDS + LANES;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_STEPS);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -104,11 +106,11 @@ module cit_kvq_turn
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign drain_issue = drain_active_q && ((32'(out_count) + 32'(fetch_valid_q)) < OUT_DEPTH);
-  // Scale words go first so the next V item can start its scales early.
-  assign drain_issue_lane = drain_step_q >= DRAIN_W'(SCALE_WORDS);
-  assign lane_step = 7'(drain_step_q - DRAIN_W'(SCALE_WORDS));
+  // Scale and middle words go first so the next V item can start its scales early.
+  assign drain_issue_lane = drain_step_q >= DRAIN_W'(STORE_WORDS);
+  assign lane_step = 7'(drain_step_q - DRAIN_W'(STORE_WORDS));
   assign drain_done = drain_issue && (drain_step_q == DRAIN_W'(DRAIN_STEPS - 1));
-  assign scale_released = scale_read && (scale_address[3:0] == 4'(SCALE_WORDS - 1));
+  assign store_released = store_read && (store_address[4:0] == 5'(STORE_WORDS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,8 +169,8 @@ module cit_kvq_turn
     );
   end
 
-  assign scale_read    = drain_issue && !drain_issue_lane;
-  assign scale_address = {drain_bank_q, drain_step_q[3:0]};
+  assign store_read    = drain_issue && !drain_issue_lane;
+  assign store_address = {drain_bank_q, drain_step_q[4:0]};
 
   // LANE WORD
   logic [3:0] fetch_rotate;
@@ -176,7 +178,7 @@ module cit_kvq_turn
   turn_out_t push_entry;
   turn_out_t pop_entry;
 
-  // Lane steps start at 16, so the low bits are the lane within its block.
+  // Lane steps start at 32, so the low bits are the lane within its block.
   assign fetch_rotate = fetch_step_q[3:0];
   assign lane_word = (bank_data >> (SEGMENT_W * fetch_rotate)) |
       (bank_data << (SEGMENT_W * (BANKS - 32'(fetch_rotate))));
@@ -186,12 +188,16 @@ module cit_kvq_turn
     push_entry.last = fetch_last_q;
     if (fetch_lane_q) begin
       push_entry.req.addr = drain_dest_q + gbuf_addr_t'(V_OFFSET) +
-          gbuf_addr_t'(DRAIN_W'(fetch_step_q - DRAIN_W'(SCALE_WORDS)));
+          gbuf_addr_t'(DRAIN_W'(fetch_step_q - DRAIN_W'(STORE_WORDS)));
       push_entry.req.data = lane_word;
+    end else if (fetch_step_q[4]) begin
+      push_entry.req.addr = drain_dest_q + gbuf_addr_t'(V_MID_OFFSET) +
+          gbuf_addr_t'(fetch_step_q[3:0]);
+      push_entry.req.data = store_data;
     end else begin
       push_entry.req.addr = drain_dest_q + gbuf_addr_t'(V_SCALE_OFFSET) +
           gbuf_addr_t'(fetch_step_q[3:0]);
-      push_entry.req.data = scale_data;
+      push_entry.req.data = store_data;
     end
   end
 

@@ -1,31 +1,32 @@
-// V scales and inverse scales per lane and key group, four lanes a step, into one of two stores.
+// V middles, scales and inverse scales per lane and key group, four lanes a step, in two stores.
 module cit_kvq_vscale
   import cit_pkg::*;
   import cit_fp_pkg::*;
   import cit_kvq_pkg::*;
 (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  logic                                                      start_valid,
-    input  logic       [KVQ_STAGE_SEL_W-1:0]                          start_slot,
-    input  logic       [                1:0]                          start_half_valid,
-    input  logic                                                      start_one_group,   // kw = 64
-    input  logic                                                      start_bank,
-    output logic                                                      busy,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                start_valid,
+    input  logic       [KVQ_STAGE_SEL_W-1:0]                    start_slot,
+    input  logic       [                1:0]                    start_half_valid,
+    input  logic                                                start_one_group,   // kw = 64
+    input  logic                                                start_bank,
+    output logic                                                busy,
     // Inverse entries written so far, per store
-    output logic       [    KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0]       prepared,
-    // Landed maxima
-    output logic       [KVQ_STAGE_SEL_W-1:0]                          max_slot,
-    output logic       [                2:0]                          max_block,
-    input  logic       [                1:0][             15:0][14:0] max_pair,
-    // Inverse scales, entry {store, key group, block}
-    input  logic                                                      inverse_read,
-    input  logic       [                4:0]                          inverse_address,
-    output fp32_t      [               15:0]                          inverse_data,
-    // Scale words, entry {store, word past V_SCALE_OFFSET}
-    input  logic                                                      scale_read,
-    input  logic       [                4:0]                          scale_address,
-    output gbuf_word_t                                                scale_data
+    output logic       [    KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0] prepared,
+    // Landed bounds
+    output logic       [KVQ_STAGE_SEL_W-1:0]                    bound_slot,
+    output logic       [                2:0]                    bound_block,
+    input  kvq_bound_t [                1:0][             15:0] bound_pair,
+    // Inverse scales and middles, entry {store, key group, block}
+    input  logic                                                inverse_read,
+    input  logic       [                4:0]                    inverse_address,
+    output fp32_t      [               15:0]                    inverse_data,
+    output bf16_t      [               15:0]                    middle_data,
+    // Scale and middle words, entry {store, middle, word}
+    input  logic                                                store_read,
+    input  logic       [                5:0]                    store_address,
+    output gbuf_word_t                                          store_data
 );
 
   localparam int unsigned STEP_LANES = 4;
@@ -80,13 +81,13 @@ module cit_kvq_vscale
     end
   end
 
-  assign max_slot  = slot_q;
-  assign max_block = step_q.block;
+  assign bound_slot  = slot_q;
+  assign bound_block = step_q.block;
 
-  // MAGNITUDE SELECT
+  // BOUND SELECT
   logic select_valid_q;
   tag_t select_tag_q;
-  logic [STEP_LANES-1:0][14:0] magnitude_next;
+  kvq_bound_t [STEP_LANES-1:0] bound_next;
   logic lane_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,46 +106,50 @@ module cit_kvq_vscale
 
   assign lane_active = select_tag_q.step.block[2] ? half_valid_q[1] : half_valid_q[0];
 
+  // At kw = 64 the halves merge as stored, so an empty half (-inf and +inf) takes no part. A
+  // group that is still empty after that saw no key and reads as +0.
   always_comb begin
     for (int lane = 0; lane < STEP_LANES; lane++) begin
-      logic [14:0] low_max;
-      logic [14:0] high_max;
-      low_max = max_pair[0][STEP_LANES*select_tag_q.step.quad+lane];
-      high_max = max_pair[1][STEP_LANES*select_tag_q.step.quad+lane];
-      magnitude_next[lane] = select_tag_q.step.key_group ? high_max : low_max;
+      kvq_bound_t low_half;
+      kvq_bound_t high_half;
+      low_half = bound_pair[0][STEP_LANES*select_tag_q.step.quad+lane];
+      high_half = bound_pair[1][STEP_LANES*select_tag_q.step.quad+lane];
+      bound_next[lane] = select_tag_q.step.key_group ? high_half : low_half;
       if (one_group_q) begin
-        magnitude_next[lane] = (high_max > low_max) ? high_max : low_max;
+        bound_next[lane].hi = kvq_bf16_lt(low_half.hi, high_half.hi) ? high_half.hi : low_half.hi;
+        bound_next[lane].lo = kvq_bf16_lt(high_half.lo, low_half.lo) ? high_half.lo : low_half.lo;
       end
-      if (!lane_active) begin
-        magnitude_next[lane] = '0;
+      if (!lane_active || kvq_bf16_lt(bound_next[lane].hi, bound_next[lane].lo)) begin
+        bound_next[lane] = '0;
       end
     end
   end
 
-  logic magnitude_valid_q;
-  tag_t magnitude_tag_q;
-  logic [STEP_LANES-1:0][14:0] magnitude_q;
+  logic bound_valid_q;
+  tag_t bound_tag_q;
+  kvq_bound_t [STEP_LANES-1:0] bound_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      magnitude_valid_q <= 1'b0;
+      bound_valid_q <= 1'b0;
     end else begin
-      magnitude_valid_q <= select_valid_q;
+      bound_valid_q <= select_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (select_valid_q) begin
-      magnitude_q <= magnitude_next;
-      magnitude_tag_q <= select_tag_q;
+      bound_q <= bound_next;
+      bound_tag_q <= select_tag_q;
     end
   end
 
-  // SCALE PIPELINES
+  // MIDDLE AND SCALE PIPELINES
   // The pipelines run in step, so the first one's valid and tag stand for all four.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [STEP_LANES-1:0] result_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  bf16_t [STEP_LANES-1:0] result_middle;
   bf16_t [STEP_LANES-1:0] result_scale;
   fp32_t [STEP_LANES-1:0] result_inverse;
   tag_t result_tag;
@@ -154,19 +159,20 @@ module cit_kvq_vscale
     tag_t lane_tag;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    cit_kvq_scale #(
+    cit_kvq_vmid #(
         .META_W($bits(tag_t))
-    ) u_scale (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (magnitude_valid_q),
-        .in_magnitude(magnitude_q[lane]),
-        .in_cinv     (FP32_INV_7),
-        .in_meta     (magnitude_tag_q),
-        .out_valid   (result_valid[lane]),
-        .out_scale   (result_scale[lane]),
-        .out_inverse (result_inverse[lane]),
-        .out_meta    (lane_tag)
+    ) u_vmid (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (bound_valid_q),
+        .in_hi      (bound_q[lane].hi),
+        .in_lo      (bound_q[lane].lo),
+        .in_meta    (bound_tag_q),
+        .out_valid  (result_valid[lane]),
+        .out_mid    (result_middle[lane]),
+        .out_scale  (result_scale[lane]),
+        .out_inverse(result_inverse[lane]),
+        .out_meta   (lane_tag)
     );
 
     if (lane == 0) begin : g_tag
@@ -175,30 +181,37 @@ module cit_kvq_vscale
   end
 
   // ENTRY ASSEMBLY
-  // An inverse entry holds the 16 lanes of one block and key group. A scale half word holds
-  // 8 lanes of one key group, and the two key groups sit in separate RAMs.
+  // An inverse or middle entry holds the 16 lanes of one block and key group. A step gives a
+  // quarter of a scale or middle word (4 of its 16 fields), and two steps fill the 8 fields of
+  // one key group, which is written whole into the RAM of that key group.
   logic result_any;
   fp32_t [KVQ_BLOCK_LANES-1:0] inverse_collect_q;
   fp32_t [KVQ_BLOCK_LANES-1:0] inverse_collect_next;
+  bf16_t [KVQ_BLOCK_LANES-1:0] middle_collect_q;
+  bf16_t [KVQ_BLOCK_LANES-1:0] middle_collect_next;
   bf16_t [STEP_LANES-1:0] scale_collect_q;
   logic inverse_write;
-  logic scale_write;
+  logic half_write;
   logic [4:0] inverse_write_address;
-  logic [4:0] scale_write_address;
+  logic [4:0] half_write_address;
   logic [2*STEP_LANES-1:0][15:0] scale_half_word;
+  logic [2*STEP_LANES-1:0][15:0] middle_half_word;
 
   assign result_any = result_valid[0];
 
   always_comb begin
     inverse_collect_next = inverse_collect_q;
+    middle_collect_next  = middle_collect_q;
     for (int lane = 0; lane < STEP_LANES; lane++) begin
       inverse_collect_next[STEP_LANES*result_tag.step.quad+lane] = result_inverse[lane];
+      middle_collect_next[STEP_LANES*result_tag.step.quad+lane]  = result_middle[lane];
     end
   end
 
   always_ff @(posedge clk) begin
     if (result_any) begin
       inverse_collect_q <= inverse_collect_next;
+      middle_collect_q  <= middle_collect_next;
       scale_collect_q   <= result_scale;
     end
   end
@@ -207,9 +220,12 @@ module cit_kvq_vscale
   assign inverse_write_address = {
     result_tag.bank, result_tag.step.key_group, result_tag.step.block
   };
-  assign scale_write = result_any && result_tag.step.quad[0];
-  assign scale_write_address = {result_tag.bank, result_tag.step.block, result_tag.step.quad[1]};
+  assign half_write = result_any && result_tag.step.quad[0];
+  assign half_write_address = {result_tag.bank, result_tag.step.block, result_tag.step.quad[1]};
   assign scale_half_word = {result_scale, scale_collect_q};
+  assign middle_half_word = {
+    result_middle, middle_collect_q[STEP_LANES*{result_tag.step.quad[1], 1'b0}+:STEP_LANES]
+  };
 
   cit_ram_1r1w #(
       .DEPTH(KVQ_V_BANKS * KVQ_V_ENTRIES),
@@ -224,21 +240,37 @@ module cit_kvq_vscale
       .wdata(inverse_collect_next)
   );
 
-  logic [1:0][2*STEP_LANES-1:0][15:0] scale_half_data;
+  cit_ram_1r1w #(
+      .DEPTH(KVQ_V_BANKS * KVQ_V_ENTRIES),
+      .WIDTH(KVQ_BLOCK_LANES * 16)
+  ) u_middle_ram (
+      .clk  (clk),
+      .re   (inverse_read),
+      .raddr(inverse_address),
+      .rdata(middle_data),
+      .we   (inverse_write),
+      .waddr(inverse_write_address),
+      .wdata(middle_collect_next)
+  );
 
-  for (genvar group = 0; group < 2; group++) begin : g_scale_ram
-    cit_ram_1r1w #(
-        .DEPTH(KVQ_V_BANKS * KVQ_V_ENTRIES),
-        .WIDTH(2 * STEP_LANES * 16)
-    ) u_scale_ram (
-        .clk  (clk),
-        .re   (scale_read),
-        .raddr(scale_address),
-        .rdata(scale_half_data[group]),
-        .we   (scale_write && (result_tag.step.key_group == 1'(group))),
-        .waddr(scale_write_address),
-        .wdata(scale_half_word)
-    );
+  // Word RAMs, [middle][key group]
+  logic [1:0][1:0][2*STEP_LANES-1:0][15:0] half_data;
+
+  for (genvar kind = 0; kind < 2; kind++) begin : g_word_kind
+    for (genvar group = 0; group < 2; group++) begin : g_word_ram
+      cit_ram_1r1w #(
+          .DEPTH(KVQ_V_BANKS * KVQ_V_ENTRIES),
+          .WIDTH(2 * STEP_LANES * 16)
+      ) u_word_ram (
+          .clk  (clk),
+          .re   (store_read && (store_address[4] == 1'(kind))),
+          .raddr({store_address[5], store_address[3:0]}),
+          .rdata(half_data[kind][group]),
+          .we   (half_write && (result_tag.step.key_group == 1'(group))),
+          .waddr(half_write_address),
+          .wdata((kind == 0) ? scale_half_word : middle_half_word)
+      );
+    end
   end
 
   // PREPARED ENTRIES
@@ -279,21 +311,23 @@ module cit_kvq_vscale
 
   assign busy = running_q;
 
-  // SCALE WORD
-  // Each word holds 8 lanes with both key groups side by side; with one key group the second
+  // SCALE AND MIDDLE WORDS
+  // Each word holds 8 lanes with both key groups side by side. With one key group the second
   // field of every lane is 0.
-  logic scale_one_group_q;
+  logic word_one_group_q;
+  logic word_middle_q;
 
   always_ff @(posedge clk) begin
-    if (scale_read) begin
-      scale_one_group_q <= one_group_bank_q[scale_address[4]];
+    if (store_read) begin
+      word_one_group_q <= one_group_bank_q[store_address[5]];
+      word_middle_q <= store_address[4];
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < 2 * STEP_LANES; lane++) begin
-      scale_data[32*lane+:16] = scale_half_data[0][lane];
-      scale_data[32*lane+16+:16] = scale_one_group_q ? 16'h0000 : scale_half_data[1][lane];
+      store_data[32*lane+:16] = half_data[word_middle_q][0][lane];
+      store_data[32*lane+16+:16] = word_one_group_q ? 16'h0000 : half_data[word_middle_q][1][lane];
     end
   end
 

@@ -3,53 +3,53 @@ module cit_kvq_work
   import cit_pkg::*;
   import cit_kvq_pkg::*;
 (
-    input  logic                                                              clk,
-    input  logic                                                              rst_n,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
     // Work from the STMU
-    input  logic                                                              stmu_kvq_work_valid,
-    input  kvq_work_t                                                         stmu_kvq_work,
-    output logic                                                              kvq_stmu_work_ready,
+    input  logic                                                        stmu_kvq_work_valid,
+    input  kvq_work_t                                                   stmu_kvq_work,
+    output logic                                                        kvq_stmu_work_ready,
     // Landing snoop
-    input  logic                                                              dma_kvq_land_valid,
-    input  gbuf_wr_req_t                                                      dma_kvq_land,
-    output logic            [NUM_STAGE_SLOTS-1:0][KVQ_BEAT_COUNT_W-1:0]       landed_count,
-    input  logic            [KVQ_STAGE_SEL_W-1:0]                             max_slot,
-    input  logic            [                2:0]                             max_block,
-    output logic            [                1:0][                15:0][14:0] max_pair,
+    input  logic                                                        dma_kvq_land_valid,
+    input  gbuf_wr_req_t                                                dma_kvq_land,
+    output logic            [NUM_STAGE_SLOTS-1:0][KVQ_BEAT_COUNT_W-1:0] landed_count,
+    input  logic            [KVQ_STAGE_SEL_W-1:0]                       bound_slot,
+    input  logic            [                2:0]                       bound_block,
+    output kvq_bound_t      [                1:0][                15:0] bound_pair,
     // V scale preparation
-    output logic                                                              prep_start,
-    output logic                                                              prep_start_bank,
-    input  logic                                                              vscale_busy,
-    input  logic                                                              bank_release_valid,
-    input  logic                                                              bank_release,
+    output logic                                                        prep_start,
+    output logic                                                        prep_start_bank,
+    input  logic                                                        vscale_busy,
+    input  logic                                                        bank_release_valid,
+    input  logic                                                        bank_release,
     // Item waiting for the read sequencer
-    output logic                                                              prep_valid,
-    output kvq_work_t                                                         prep_work,
-    output logic                                                              prep_bank,
-    input  logic                                                              prep_take,
+    output logic                                                        prep_valid,
+    output kvq_work_t                                                   prep_work,
+    output logic                                                        prep_bank,
+    input  logic                                                        prep_take,
     // Read sequencer state; drops read a few fields of the main item
-    input  logic                                                              main_valid,
+    input  logic                                                        main_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kvq_work_t                                                         main_work,
+    input  kvq_work_t                                                   main_work,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                              main_bank,
-    input  logic                                                              main_read_first,
-    input  logic                                                              read_handshake,
-    output logic                                                              main_drop,
-    output logic                                                              dec_room,
+    input  logic                                                        main_bank,
+    input  logic                                                        main_read_first,
+    input  logic                                                        read_handshake,
+    output logic                                                        main_drop,
+    output logic                                                        dec_room,
     // Staging release of an item after its last word
-    input  logic                                                              item_dec_valid,
-    input  kvq_dec_entry_t                                                    item_dec,
-    output logic                                                              kvq_gbuf_dec_valid,
-    output slot_ref_t                                                         kvq_gbuf_dec,
-    input  logic                                                              gbuf_kvq_dec_ready,
+    input  logic                                                        item_dec_valid,
+    input  kvq_dec_entry_t                                              item_dec,
+    output logic                                                        kvq_gbuf_dec_valid,
+    output slot_ref_t                                                   kvq_gbuf_dec,
+    input  logic                                                        gbuf_kvq_dec_ready,
     // Issued items
-    input  kvq_item_table_t                                                   item_table,
-    input  kvq_seq_t                                                          issue_seq,
-    input  kvq_seq_t                                                          done_seq,
+    input  kvq_item_table_t                                             item_table,
+    input  kvq_seq_t                                                    issue_seq,
+    input  kvq_seq_t                                                    done_seq,
     // Abort drain by job tag
-    input  logic            [   NUM_JOB_TAGS-1:0]                             cmd_unit_drain,
-    output logic            [   NUM_JOB_TAGS-1:0]                             kvq_stmu_drained
+    input  logic            [   NUM_JOB_TAGS-1:0]                       cmd_unit_drain,
+    output logic            [   NUM_JOB_TAGS-1:0]                       kvq_stmu_drained
 );
 
   localparam int unsigned WORK_DEPTH = 4;
@@ -109,9 +109,9 @@ module cit_kvq_work
       .clear_valid       (dec_handshake),
       .clear_slot        (dec_head.stage.slot[KVQ_STAGE_SEL_W-1:0]),
       .landed_count      (landed_count),
-      .max_slot          (max_slot),
-      .max_block         (max_block),
-      .max_pair          (max_pair)
+      .bound_slot        (bound_slot),
+      .bound_block       (bound_block),
+      .bound_pair        (bound_pair)
   );
 
   // DRAIN AGE

@@ -13,10 +13,10 @@ module cit_kvq_write
     input  logic            [KVQ_BLOCK_LANES-1:0][3:0] v_code,
     input  logic                                       v_last,
     input  kvq_seq_t                                   v_seq,
-    // V scale words
-    output logic                                       scale_read,
-    output logic            [                4:0]      scale_address,
-    input  gbuf_word_t                                 scale_data,
+    // V scale and middle words
+    output logic                                       store_read,
+    output logic            [                5:0]      store_address,
+    input  gbuf_word_t                                 store_data,
     output logic                                       bank_release_valid,
     output logic                                       bank_release,
     output logic                                       turn_done,
@@ -64,29 +64,32 @@ module cit_kvq_write
       .in_dest       (v_item.dest_base),
       .in_seq        (v_seq),
       .in_bank       (v_item.v_bank),
-      .scale_read    (scale_read),
-      .scale_address (scale_address),
-      .scale_data    (scale_data),
+      .store_read    (store_read),
+      .store_address (store_address),
+      .store_data    (store_data),
       .out_valid     (turn_valid),
       .out_req       (turn_req),
       .out_last      (turn_last),
       .out_seq       (turn_seq),
       .out_ready     (turn_ready),
       .drain_done    (turn_done),
-      .scale_released(bank_release_valid)
+      .store_released(bank_release_valid)
   );
 
-  assign bank_release = scale_address[4];
+  assign bank_release = store_address[5];
 
   // WRITE ARBITER
-  // The last write of an item waits for its turn in work order, so done
-  // messages leave in order. Otherwise the two queues alternate.
+  // The last write of an item waits for its turn in work order, so done messages leave in
+  // order. Otherwise the packed queue goes first and the corner turn takes the other cycles.
+  // Alternating would let the packed queue fill while a V item drains its 160 words, because
+  // K writes come at 17 in 32 cycles, and the lanes would then stall the reads. The packed
+  // writes leave the turn at least 15 cycles in 32, so a V item still drains well within the
+  // reads of the item after it.
   logic pack_eligible;
   logic turn_eligible;
   logic select_turn;
   logic hold_q;
   logic hold_select_turn_q;
-  logic last_select_turn_q;
   logic write_handshake;
   logic write_is_last;
   kvq_seq_t write_seq;
@@ -96,8 +99,7 @@ module cit_kvq_write
 
   assign pack_eligible = pack_valid && (!pack_last || (pack_seq == done_seq));
   assign turn_eligible = turn_valid && (!turn_last || (turn_seq == done_seq));
-  assign select_turn = hold_q ? hold_select_turn_q :
-      (turn_eligible && (!pack_eligible || !last_select_turn_q));
+  assign select_turn = hold_q ? hold_select_turn_q : (turn_eligible && !pack_eligible);
 
   // A write of a draining tag is consumed without a write, unless it was already offered and
   // stalled, which the handshake rule holds to completion.
@@ -116,13 +118,9 @@ module cit_kvq_write
     if (!rst_n) begin
       hold_q <= 1'b0;
       hold_select_turn_q <= 1'b0;
-      last_select_turn_q <= 1'b0;
     end else begin
       hold_q <= kvq_gbuf_wr_valid && !gbuf_kvq_wr_ready;
       hold_select_turn_q <= select_turn;
-      if (write_handshake) begin
-        last_select_turn_q <= select_turn;
-      end
     end
   end
 

@@ -1,4 +1,4 @@
-// Quantizer unit test: queued Q, K and V items against the model's group quantization, with service times.
+// Quantizer unit test: queued Q, K and V items against the model's group quantization and V middles, with service times.
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -27,13 +27,16 @@ constexpr int kStageSlotWords = 512;
 constexpr int kQBase = 2048;
 constexpr int kQSlotWords = 288;
 constexpr int kKvBase = kQBase + 4 * kQSlotWords;
-constexpr int kKvSlotWords = 416;
+constexpr int kKvSlotWords = 432;
 constexpr int kFirstQSlot = 4;
 constexpr int kFirstKvSlot = 8;
-constexpr int kKvSlots = 31;
+constexpr int kKvSlots = 30;
 constexpr int kTileKeys = 64;
 constexpr int kLanes = 128;
 constexpr int kTileReads = 512;
+constexpr int kVOffset = 256;
+constexpr int kVScaleOffset = 400;
+constexpr int kVMidOffset = 416;
 
 // Service budgets: a queued item beyond its reads, a KV tile whose items are queued, and a KV
 // tile whose V lands after its K is done, which adds the V start and the K pipeline tail
@@ -108,6 +111,7 @@ struct Item {
   // Abort drain: never sent, or sent before or during a drain of its tag, landing given up
   bool skipped = false, droppable = false, abandoned = false;
   int stage_beats = 0;
+  size_t landed = 0;
 };
 
 bool lane_active(const Item& item, int lane) {
@@ -141,12 +145,79 @@ uint16_t random_bf16(std::mt19937& rng, int style) {
   return uint16_t(sign | (exponent << 7) | (rng() & 0x7F));
 }
 
+// V middles of one lane and key group, as in Numerics, V group middles
+uint16_t v_group_mid_reference(const uint16_t* x, const uint8_t* valid, int count, uint16_t* mid, int32_t* q,
+                               bool* nonfinite) {
+  uint32_t element[64];
+  bool any = false;
+  uint32_t hi = 0, lo = 0;
+  for (int i = 0; i < count; ++i) {
+    element[i] = cit::bf16_widen(x[i]);
+    if (cit::bf16_is_nonfinite(x[i])) {
+      element[i] = 0;
+      if (valid[i] && nonfinite) *nonfinite = true;
+    } else if (((x[i] >> 7) & 0xFF) == 0) {
+      element[i] &= 0x80000000u;
+    }
+    if (!valid[i]) continue;
+    if (!any) {
+      hi = lo = element[i];
+      any = true;
+    }
+    if (cit::fp_less(hi, element[i])) hi = element[i];
+    if (cit::fp_less(element[i], lo)) lo = element[i];
+  }
+  if (!any) hi = lo = 0;
+  const bool wide = ((hi >> 23) & 0xFF) >= 247 || ((lo >> 23) & 0xFF) >= 247;
+  *mid = wide ? 0 : cit::fp_bf16(cit::fp_add(cit::fp_mul(hi, 0x3F000000u), cit::fp_mul(lo, 0x3F000000u)));
+  const uint32_t mid_wide = cit::bf16_widen(*mid);
+  const uint32_t hi_distance = cit::fp_sub(hi, mid_wide) & 0x7FFFFFFFu;
+  const uint32_t lo_distance = cit::fp_sub(lo, mid_wide) & 0x7FFFFFFFu;
+  const uint32_t amax = hi_distance < lo_distance ? lo_distance : hi_distance;
+  const uint16_t scale = cit::fp_bf16(cit::fp_mul(amax, cit::quant_cinv(cit::kQuantV)));
+  const uint32_t inverse = (scale & 0x7FFF) == 0 ? 0 : cit::fp_recip(cit::bf16_widen(scale));
+  for (int i = 0; i < count; ++i) {
+    q[i] = 0;
+    if (!valid[i] || (scale & 0x7FFF) == 0) continue;
+    const uint32_t centered = cit::fp_sub(cit::bf16_is_nonfinite(x[i]) ? 0 : cit::bf16_widen(x[i]), mid_wide);
+    const int64_t code = cit::fp_rint(cit::fp_mul(centered, inverse));
+    q[i] = int32_t(code < -7 ? -7 : (code > 7 ? 7 : code));
+  }
+  return scale;
+}
+
+// Skewed V lanes: large offsets, a single element at 2^121, constant lanes and tiny values
+uint16_t skewed_bf16(std::mt19937& rng, int style, int key, uint16_t base) {
+  switch (style) {
+    case 0:  // offset far above the spread
+      return uint16_t((base & 0xFF80) | (rng() & 0x7F));
+    case 1:  // one element at 2^121
+      return key == int(base & 63) ? uint16_t(0x7C00 | (base & 0x8000)) : uint16_t((rng() & 0x807F) | 0x3F00);
+    case 2:  // constant
+      return base;
+    case 3:  // tiny, with subnormals and the flush edge of the halving
+      return uint16_t((rng() & 0x8000) | ((rng() % 3) << 7) | (rng() & 0x7F));
+    case 4:  // bounds at and below 2^120
+      return uint16_t((rng() & 0x8000) | ((245 + rng() % 3) << 7) | (rng() & 0x7F));
+    default:  // non-finite elements among offset values
+      return rng() % 8 == 0 ? uint16_t(0x7F80 | (rng() & 0x8040)) : uint16_t((base & 0xFF80) | (rng() & 0x7F));
+  }
+}
+
 // Builds the staging tile, its landing beats and the expected destination words.
 void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
   std::vector<std::array<uint16_t, kLanes>> tile(kTileKeys);
   const int style = int(rng() % 16);
   for (int r = 0; r < kTileKeys; ++r) {
     for (int l = 0; l < kLanes; ++l) tile[r][l] = random_bf16(rng, style == 0 ? 1 : (style == 1 ? 2 : 0));
+  }
+  if (item.kind == kKindV && style >= 8) {
+    for (int l = 0; l < kLanes; ++l) {
+      const int lane_style = int(rng() % 8);
+      if (lane_style >= 6) continue;
+      const uint16_t base = uint16_t((rng() & 0x8000) | ((60 + rng() % 180) << 7) | (rng() & 0x7F));
+      for (int r = 0; r < kTileKeys; ++r) tile[r][l] = skewed_bf16(rng, lane_style, r, base);
+    }
   }
 
   // Staging contents: masked rows and lanes keep stale values and never land
@@ -208,19 +279,21 @@ void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
   } else {
     const int width = std::min(item.group, 64);
     for (int l = 0; l < kLanes; ++l) {
-      Word& lane_word = word_at(dest + 256 + l);
+      Word& lane_word = word_at(dest + kVOffset + l);
       for (int kg = 0; kg < kTileKeys / width; ++kg) {
         uint16_t x[64];
         uint8_t valid[64];
         int32_t q[64];
+        uint16_t mid = 0;
         for (int i = 0; i < width; ++i) {
           const int k = kg * width + i;
           x[i] = tile[k][l];
           valid[i] = k < item.rows && lane_active(item, l);
         }
-        const uint16_t scale = cit::quantize_group_bf16(format, x, valid, width, q, nullptr);
+        const uint16_t scale = v_group_mid_reference(x, valid, width, &mid, q, nullptr);
         for (int i = 0; i < width; ++i) set_field(lane_word, 4 * (kg * width + i), 4, uint32_t(q[i]) & 0xF);
-        set_field(word_at(dest + 400 + l / 8), 16 * ((l % 8) * 2 + kg), 16, scale);
+        set_field(word_at(dest + kVScaleOffset + l / 8), 16 * ((l % 8) * 2 + kg), 16, scale);
+        set_field(word_at(dest + kVMidOffset + l / 8), 16 * ((l % 8) * 2 + kg), 16, mid);
       }
     }
   }
@@ -239,6 +312,10 @@ struct Bench {
   int read_ready = 100, write_ready = 100, dec_ready = 100, land_rate = 100;
   // Items that may land ahead of the oldest open one; 0 for no limit
   size_t land_lead = 0;
+  // Staging slots in use, and an item whose tag is drained once half of its beats have landed
+  int stage_limit = kStageSlots;
+  size_t half_drain_item = SIZE_MAX;
+  bool drain_request = false;
   // Drains of one tag each, raised when the given number of items are done
   std::deque<size_t> drain_points;
   bool draining = false;
@@ -294,7 +371,7 @@ struct Bench {
       Item& item = items[next_work];
       if (item.stage_slot >= 0) break;
       int slot = -1;
-      for (int s = 0; s < kStageSlots; ++s) {
+      for (int s = 0; s < stage_limit; ++s) {
         if (!stage_busy[s]) {
           slot = s;
           break;
@@ -312,14 +389,21 @@ struct Bench {
   }
 
   // The tile manager sends nothing of a draining tag, and the DMA gives up its unlanded beats.
+  void start_drain(int tag) {
+    draining = true;
+    drain_tag = tag;
+    drain_cycle = cycle;
+    drained_cycles = 0;
+    for (size_t i = next_done; i < next_work; ++i) items[i].droppable |= items[i].tag == drain_tag;
+  }
+
   void drive_drain() {
-    if (!draining && !drain_points.empty() && next_done >= drain_points.front() && next_done + 1 < next_work) {
+    if (!draining && drain_request) {
+      drain_request = false;
+      start_drain(items[half_drain_item].tag);
+    } else if (!draining && !drain_points.empty() && next_done >= drain_points.front() && next_done + 1 < next_work) {
       drain_points.pop_front();
-      draining = true;
-      drain_tag = items[next_done + 1].tag;
-      drain_cycle = cycle;
-      drained_cycles = 0;
-      for (size_t i = next_done; i < next_work; ++i) items[i].droppable |= items[i].tag == drain_tag;
+      start_drain(items[next_done + 1].tag);
     } else if (draining && cycle > drain_cycle + 40 && drained_cycles >= 2) {
       draining = false;
     }
@@ -387,6 +471,8 @@ struct Bench {
       put_bits(top->dma_kvq_land, 256, 14, beat.first);
       put_word(top->dma_kvq_land, 0, beat.second);
       memory[beat.first] = beat.second;
+      ++item.landed;
+      if (index == half_drain_item && item.landed == item.beats.size() / 2) drain_request = true;
       if (++land_beat == item.beats.size()) {
         land_beat = 0;
         item.ready_cycle = cycle + 1;
@@ -614,6 +700,7 @@ int main(int argc, char** argv) {
       {true, 128, 64, true}, {true, 64, 64, true},  {true, 32, 64, true},  {false, 64, 64, true},
       {false, 32, 64, true}, {false, 128, 64, false}, {true, 128, 37, true}, {true, 32, 5, true},
       {false, 64, 23, false}, {false, 32, 64, false}, {true, 64, 1, true},  {false, 128, 50, true},
+      {true, 32, 36, true},   {false, 64, 36, true},  {true, 32, 48, true},  {false, 32, 48, false},
   };
   int kv_slot = kFirstKvSlot;
   int tag = 0;
@@ -689,6 +776,39 @@ int main(int argc, char** argv) {
       bench.fail("the drains dropped no item");
       ok = false;
     }
+  }
+
+  // An abort while a V tile is half landed, then a V item of the next job in the same staging
+  // slot, which must see neither the old beats in its count nor the old values in its bounds
+  if (ok) {
+    bench.read_ready = 100;
+    bench.write_ready = 100;
+    bench.dec_ready = 100;
+    bench.land_rate = 25;
+    bench.stage_limit = 1;
+    const size_t first = bench.items.size();
+    for (int round = 0; round < 4 && ok; ++round) {
+      const Shape& shape = shapes[(round * 5 + 2) % shapes.size()];
+      const int old_tag = (2 * round) & 3;
+      const int new_tag = (2 * round + 1) & 3;
+      const size_t aborted = bench.items.size() + 1;
+      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, 64, shape.upper, kv_slot, old_tag));
+      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, 64, shape.upper, kv_slot, old_tag));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, new_tag));
+      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, new_tag));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      bench.half_drain_item = aborted;
+      ok = bench.run(200'000);
+      const Item& old_item = bench.items[aborted];
+      const Item& new_item = bench.items[aborted + 1];
+      if (ok && (!old_item.abandoned || old_item.landed == 0 || old_item.landed >= old_item.beats.size() ||
+                 new_item.stage_slot != old_item.stage_slot || new_item.done_cycle == UINT64_MAX)) {
+        bench.fail("half-landed abort case did not reuse the staging slot for the next job's V item");
+        ok = false;
+      }
+    }
+    std::printf("half-landed abort stream: %zu items\n", bench.items.size() - first);
   }
 
   bench.top->final();
