@@ -145,47 +145,6 @@ uint16_t random_bf16(std::mt19937& rng, int style) {
   return uint16_t(sign | (exponent << 7) | (rng() & 0x7F));
 }
 
-// V middles of one lane and key group, as in Numerics, V group middles
-uint16_t v_group_mid_reference(const uint16_t* x, const uint8_t* valid, int count, uint16_t* mid, int32_t* q,
-                               bool* nonfinite) {
-  uint32_t element[64];
-  bool any = false;
-  uint32_t hi = 0, lo = 0;
-  for (int i = 0; i < count; ++i) {
-    element[i] = cit::bf16_widen(x[i]);
-    if (cit::bf16_is_nonfinite(x[i])) {
-      element[i] = 0;
-      if (valid[i] && nonfinite) *nonfinite = true;
-    } else if (((x[i] >> 7) & 0xFF) == 0) {
-      element[i] &= 0x80000000u;
-    }
-    if (!valid[i]) continue;
-    if (!any) {
-      hi = lo = element[i];
-      any = true;
-    }
-    if (cit::fp_less(hi, element[i])) hi = element[i];
-    if (cit::fp_less(element[i], lo)) lo = element[i];
-  }
-  if (!any) hi = lo = 0;
-  const bool wide = ((hi >> 23) & 0xFF) >= 247 || ((lo >> 23) & 0xFF) >= 247;
-  *mid = wide ? 0 : cit::fp_bf16(cit::fp_add(cit::fp_mul(hi, 0x3F000000u), cit::fp_mul(lo, 0x3F000000u)));
-  const uint32_t mid_wide = cit::bf16_widen(*mid);
-  const uint32_t hi_distance = cit::fp_sub(hi, mid_wide) & 0x7FFFFFFFu;
-  const uint32_t lo_distance = cit::fp_sub(lo, mid_wide) & 0x7FFFFFFFu;
-  const uint32_t amax = hi_distance < lo_distance ? lo_distance : hi_distance;
-  const uint16_t scale = cit::fp_bf16(cit::fp_mul(amax, cit::quant_cinv(cit::kQuantV)));
-  const uint32_t inverse = (scale & 0x7FFF) == 0 ? 0 : cit::fp_recip(cit::bf16_widen(scale));
-  for (int i = 0; i < count; ++i) {
-    q[i] = 0;
-    if (!valid[i] || (scale & 0x7FFF) == 0) continue;
-    const uint32_t centered = cit::fp_sub(cit::bf16_is_nonfinite(x[i]) ? 0 : cit::bf16_widen(x[i]), mid_wide);
-    const int64_t code = cit::fp_rint(cit::fp_mul(centered, inverse));
-    q[i] = int32_t(code < -7 ? -7 : (code > 7 ? 7 : code));
-  }
-  return scale;
-}
-
 // Skewed V lanes: large offsets, a single element at 2^121, constant lanes and tiny values
 uint16_t skewed_bf16(std::mt19937& rng, int style, int key, uint16_t base) {
   switch (style) {
@@ -290,7 +249,7 @@ void prepare(Item& item, std::vector<Word>& memory, std::mt19937& rng) {
           x[i] = tile[k][l];
           valid[i] = k < item.rows && lane_active(item, l);
         }
-        const uint16_t scale = v_group_mid_reference(x, valid, width, &mid, q, nullptr);
+        const uint16_t scale = cit::quantize_v_group_mid(x, valid, width, &mid, q, nullptr);
         for (int i = 0; i < width; ++i) set_field(lane_word, 4 * (kg * width + i), 4, uint32_t(q[i]) & 0xF);
         set_field(word_at(dest + kVScaleOffset + l / 8), 16 * ((l % 8) * 2 + kg), 16, scale);
         set_field(word_at(dest + kVMidOffset + l / 8), 16 * ((l % 8) * 2 + kg), 16, mid);
