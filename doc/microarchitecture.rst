@@ -78,7 +78,8 @@ class       count  words contents
 =========== ====== ===== ==========================================================
 staging     4      512   64 token rows of 128 BF16 lanes, 8 words per row
 Q           4      288   128 rows of INT4 (2 words per row), then 32 words of scales
-KV          31     416   K rows (4 words each), V lane-major (128 words), K and V scales
+KV          30     432   K rows (4 words each), V lane-major (128 words), K and V scales,
+                         V middles
 =========== ====== ===== ==========================================================
 
 Slot layouts, with field ``f`` of a word at bits ``16f+15:16f``:
@@ -91,7 +92,8 @@ Slot layouts, with field ``f`` of a word at bits ``16f+15:16f``:
 * KV: lane ``l`` of K row ``r`` is INT8 at word ``4r + l/32``, bits
   ``8(l%32)+7:8(l%32)``. Lane ``l`` of V is word ``256 + l``, with key ``k`` as
   INT4 at bits ``4k+3:4k``. K scales are field ``(r%4)*4 + G`` of word
-  ``384 + r/4``, V scales field ``(l%8)*2 + K`` of word ``400 + l/8``.
+  ``384 + r/4``, V scales field ``(l%8)*2 + K`` of word ``400 + l/8`` and V
+  middles field ``(l%8)*2 + K`` of word ``416 + l/8``.
 
 Slots are reference counted. A grant holds the slot with a count of zero and
 increments its generation. The tile manager adds the number of readers and
@@ -289,10 +291,10 @@ Write-out
 ~~~~~~~~~
 
 Q and K rows are packed and written as they are quantized. The corner turn
-holds one V item and drains it after its last row: 16 scale words, then 128
-lane words. Writes alternate between the packed queue and the corner turn,
-and the last write of an item waits until every earlier item is done, so done
-messages leave in work order. A V item starts reading only once the V item
+holds one V item and drains it after its last row: 16 scale words, 16 middle
+words, then 128 lane words. The packed queue has the write port first and the
+corner turn takes the other cycles, and the last write of an item waits until
+every earlier item is done, so done messages leave in work order. A V item starts reading only once the V item
 before it has left the corner turn. The tile manager sends the K item of a
 tile ahead of its V item, so this wait does not arise in a stream.
 
@@ -460,8 +462,9 @@ Rotation and V middles
 ----------------------
 
 This section places the steps of Numerics, Rotation and V middles, in the
-units. Those steps are specified and not built, so the RTL has none of what
-follows and runs the plain scheme.
+units. The V middles in the quantizer and the slot layout with middles are
+built. The rotation and the core's part (P code sums and the PV group terms)
+are specified here and not built, so the cores still run the plain PV.
 
 Rotation in the quantizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,56 +537,66 @@ unchanged.
 V middles in the quantizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The landing snoop keeps ``hi`` and ``lo`` per staging slot, key half and
-  lane in place of the 15-bit max-abs, as BF16 compared in sign-magnitude
-  order. They are cleared to ``0xFF80`` and ``0x7F80`` (-inf and +inf). No
-  landed element holds either, because a non-finite element lands as +0, so
-  a half that saw no key keeps ``hi`` below ``lo``. Invalid keys, past the
-  key length or past the valid tokens of a windowed tile, are never fetched
-  (Traversal), so they never enter.
-* Each of the V preparation's 256 steps first takes the group's ``hi`` and
-  ``lo``. At ``kw = 32`` they are those of the group's key half. At
-  ``kw = 64`` the two halves merge as stored: ``hi`` is the larger of the two
-  ``hi`` and ``lo`` the smaller of the two ``lo``, so an empty half (-inf and
-  +inf) takes no part. Only then is a group with ``hi`` below ``lo``, which
-  saw no key in either half, read as ``hi = lo = +0``. The step then forms
-  ``mid`` (two exponent decrements, one FP32 adder and a BF16 rounding, and
-  +0 when the exponent field of ``hi`` or ``lo`` is 247 or more) and
-  ``amax`` (two FP32 subtractors and a magnitude compare) ahead of the scale
-  and reciprocal pipeline. This adds 6 cycles to the preparation. A middle
-  RAM beside the inverse RAM (16 entries of 16 BF16, same address) feeds the
-  lanes, and a RAM of 16 middle words feeds the write-out.
-* The lane stage gets 16 FP32 subtractors for ``sub(x, mid)`` ahead of the
-  multipliers. Q and K beats pass it as a 2-cycle delay so that the lanes
-  keep one latency. The write credit then counts two more beats in the
-  lanes, so the write queue grows by two entries (``WRITE_DEPTH`` from 14 to
-  16) to keep its present slack for stalled writes. Every invalid key has its
-  codes forced to 0 after the clamp, from the beat's row-valid bit, which the
-  work item clears for each row past its valid rows in dense and windowed
-  jobs alike. Without it the masked zero would code
-  ``rint(mul(sub(+0, mid), inv))``.
+* The landing snoop (``cit_kvq_land``) keeps ``hi`` and ``lo`` per staging
+  slot, key half and lane, as BF16 compared in sign-magnitude order. A
+  non-finite element lands as +0 and a subnormal as a zero of its sign.
+  ``hi`` and ``lo`` are cleared to ``0xFF80`` and ``0x7F80`` (-inf and +inf),
+  which no landed element holds, so a half that saw no key keeps ``hi``
+  below ``lo``. Invalid keys, past the key length or past the valid tokens
+  of a windowed tile, are never fetched (Traversal), so they never enter.
+* The count and the bounds of a staging slot are cleared together when the
+  quantizer's decrement of that slot is taken. A slot only lands beats after
+  its work item has reached the quantizer, and the quantizer decrements every
+  such slot, whether it reads the tile or drops the item in a drain. The
+  slot is freed, and can be granted again, only after that decrement, so a
+  new tile always lands on a cleared slot. A clear wins over a beat of the
+  old tile in the same cycle.
+* The V preparation runs 64 steps of four lanes, key group 0 of all eight
+  blocks first. Each step takes the group's ``hi`` and ``lo``. At
+  ``kw = 32`` they are those of the group's key half. At ``kw = 64`` the two
+  halves merge as stored: ``hi`` is the larger of the two ``hi`` and ``lo``
+  the smaller of the two ``lo``, so an empty half takes no part. Only then
+  is a group with ``hi`` below ``lo``, which saw no key, read as
+  ``hi = lo = +0``, and so is every lane of an inactive head half.
+* Each of the four step lanes (``cit_kvq_vmid``) forms ``mid`` and ``amax``
+  ahead of the scale and reciprocal pipeline. ``mid`` takes two exponent
+  decrements (a result below 2^-126 becomes a zero of its sign), one FP32
+  adder and a BF16 rounding, and is +0 when the exponent field of ``hi`` or
+  ``lo`` is 247 or more. ``amax`` takes two FP32 subtractors and a magnitude
+  compare. This adds 6 cycles to the preparation, and the scale multiplier
+  takes the FP32 ``amax``.
+* A middle RAM beside the inverse RAM (16 BF16 lanes per entry, the same
+  address and write) feeds the lanes. The middle words for the write-out are
+  kept as the scale words are, in a RAM per key group of 8-lane half words,
+  and each key-group RAM word is written once per two steps.
+* The lane stage has 16 FP32 subtractors for ``sub(x, mid)`` ahead of the
+  multipliers. Q and K beats pass it as a 2-cycle delay, so the lanes keep
+  one latency. The write credit counts the two extra beats, and the write
+  queue has 16 entries (``WRITE_DEPTH``) to keep its slack for stalled
+  writes. Every key row whose row-valid bit is clear has its codes forced to
+  0 after the clamp. The work item clears that bit for each row past its
+  valid rows, in dense and windowed jobs alike. Without it the masked zero
+  would code ``rint(mul(sub(+0, mid), inv))``.
 * The corner turn writes the 16 middle words after the 16 V scale words, so
-  a V item writes 160 words instead of 144 and the quantizer's service per
-  KV tile grows by 16 cycles.
+  a V item writes 160 words. At the write port the packed queue goes first
+  and the corner turn takes the other cycles. Strict alternation let the
+  packed queue fill while a V item drained, because K writes arrive in 17 of
+  32 cycles, and the full queue then stalled the reads of the next K item.
+
+With these, ``make test-kvq`` measures 1,018 cycles per KV tile queued (worst
+tile 1,024) and 1,066 just in time (worst 1,084) at read latencies 4, 5 and
+6. Before the middles the figures were 1,023.5 (worst 1,030) and 1,061.3
+(worst 1,082) at latency 5 with alternating writes.
 
 Slot layout with middles
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The middle of lane ``l`` and key group ``K`` is field ``(l%8)*2 + K`` of word
 ``416 + l/8`` of the KV slot, the layout of the V scales. At ``kw = 64`` the
-fields of key group 1 are 0. The KV slot grows from 416 to 432 words, and 31
-of them no longer fit, because 2,048 staging, 1,152 Q and 13,392 KV words
-make 16,592 of the 16,384. The buffer therefore holds 30 KV slots (16,160
-words used):
-
-=========== ====== ===== ==========================================================
-class       count  words contents
-=========== ====== ===== ==========================================================
-staging     4      512   as in Global buffer
-Q           4      288   as in Global buffer
-KV          30     432   K rows, V lane-major, K and V scales as in Global buffer,
-                         then 16 words of V middles
-=========== ====== ===== ==========================================================
+fields of key group 1 are 0. The KV slot has 432 words, and 31 of them do not
+fit, because 2,048 staging, 1,152 Q and 13,392 KV words would make 16,592 of
+the 16,384. The buffer therefore holds 30 KV slots (16,160 words used), as
+in the table of Global buffer.
 
 ``NUM_KV_SLOTS``, the residency stage's entries and the cache size ``C`` of
 Traversal, Minimum DRAM bytes, go from 31 to 30 with it. We keep the four
