@@ -7,6 +7,7 @@ rtl/checkers/cit_fmcu_checker.sv
 rtl/checkers/cit_gbuf_checker.sv
 rtl/checkers/cit_hs_checker.sv
 rtl/checkers/cit_kvq_checker.sv
+rtl/checkers/cit_kvq_land_checker.sv
 rtl/checkers/cit_post_checker.sv
 rtl/checkers/cit_pquant_checker.sv
 rtl/checkers/cit_rfu_checker.sv

@@ -133,6 +133,14 @@ module cit_kvq_checker
     end
   end
 
+  // A work item reaches the quantizer before its DMA read is sent, so its staging slot must
+  // show no beat of an earlier tile when the item is taken.
+  a_work_on_cleared_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stmu_kvq_work_valid && kvq_stmu_work_ready |->
+      landed_q[stmu_kvq_work.stage_slot[STAGE_SEL_W-1:0]] == '0)
+  else $error("work item taken on a staging slot with beats of an earlier tile");
+
   // STAGING READS
   a_read_after_landing :
   assert property (@(posedge clk) disable iff (!rst_n)

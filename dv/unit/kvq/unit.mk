@@ -16,7 +16,8 @@ KVQ_RTL := \
 	$(filter-out %/cit_kvq_pkg.sv,$(wildcard $(KVQ_ROOT)/rtl/cit_kvq*.sv)) \
 	$(KVQ_ROOT)/rtl/checkers/cit_hs_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_fifo_checker.sv \
-	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv
+	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_kvq_land_checker.sv
 
 KVQ_CPP := \
 	$(KVQ_ROOT)/dv/unit/kvq/kvq_tb.cpp \
