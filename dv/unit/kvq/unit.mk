@@ -17,6 +17,7 @@ KVQ_RTL := \
 	$(KVQ_ROOT)/rtl/checkers/cit_hs_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_fifo_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_kvq_land_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_rotate_checker.sv
 
 KVQ_CPP := \
