@@ -341,7 +341,7 @@ package cit_pkg;
   localparam int unsigned RECIP_LATENCY = 13;  // seed and two Newton steps
   localparam int unsigned GBUF_RD_LATENCY = 5;  // request handshake to read data
   localparam int unsigned GBUF_REQ_DEPTH = 2;  // request queue entries per crossbar client
-  localparam int unsigned FMCU_LATENCY = 12;  // beat to result
+  localparam int unsigned FMCU_LATENCY = 14;  // beat to result
   localparam int unsigned RFU_UPDATE_LATENCY = 12;  // PV result to updated O
   localparam int unsigned RFE_LATENCY = 11;  // Sub-Mul-Add element input to result
   localparam int unsigned RFU_SCORE_BUFS = 2;  // QK row groups held by the RFU
@@ -349,6 +349,8 @@ package cit_pkg;
 
   // CORE DATAPATH
   localparam int unsigned PBUF_ROW_BITS = HALF_LANES * 8;
+  localparam int unsigned P_CODE_SUM_W = 14;  // sum of the 8-bit P codes of one key group
+  localparam int unsigned DPU_GROUPS = 4;  // 32-lane group terms of one DPU
 
   typedef enum logic [0:0] {
     OP_QK = 1'b0,
@@ -377,6 +379,7 @@ package cit_pkg;
     logic [2:0]       dpu;
     logic [1023:0]    data;    // QK: 128 INT4 in bits 511:0; PV: 2 x 64 unsigned 8-bit P
     logic [3:0][15:0] scales;  // QK: Q groups 0..3; PV: {hi g1, hi g0, lo g1, lo g0}
+    logic [3:0][P_CODE_SUM_W-1:0] sums;  // PV: P code sums, ordered as the scales
   } fmcu_load_t;
 
   // Streamed operand; swap moves the shadow rows into use
@@ -385,6 +388,7 @@ package cit_pkg;
     logic head_dim_128;
     logic [1023:0] data;  // QK: 128 INT8 K; PV: V lane a in 255:0, lane a + 64 in 511:256
     logic [3:0][15:0] scales;  // QK: K groups 0..3; PV: {a+64 g1, a+64 g0, a g1, a g0}
+    logic [3:0][15:0] mids;  // PV: V middles, ordered as the scales
     mac_side_t side;
   } fmcu_beat_t;
 
@@ -430,6 +434,7 @@ package cit_pkg;
     logic                     last;       // last row half of the row group
     logic [PBUF_ROW_BITS-1:0] data;
     logic [1:0][15:0]         scales;     // key groups 0 and 1
+    logic [1:0][P_CODE_SUM_W-1:0] sums;   // code sums of key groups 0 and 1
   } pquant_row_t;
 
   // Query block handed to cit_post ahead of its final updates

@@ -328,6 +328,7 @@ module cit_sas
   logic [KEY_W-1:0] issue_vbuf_rd_lane;
   logic [511:0] vbuf_issue_lanes;
   logic [3:0][15:0] vbuf_issue_scales;
+  logic [3:0][15:0] vbuf_issue_mids;
   /* verilator lint_off UNUSEDSIGNAL */
   logic issue_load_valid_s0;
   sas_op_t issue_load_op_s0;
@@ -362,6 +363,7 @@ module cit_sas
       .issue_vbuf_rd_lane     (issue_vbuf_rd_lane),
       .vbuf_issue_lanes       (vbuf_issue_lanes),
       .vbuf_issue_scales      (vbuf_issue_scales),
+      .vbuf_issue_mids        (vbuf_issue_mids),
       .sas_fmcu_load_valid    (sas_fmcu_load_valid),
       .sas_fmcu_load          (sas_fmcu_load),
       .sas_fmcu_beat_valid    (sas_fmcu_beat_valid),
@@ -407,7 +409,8 @@ module cit_sas
       .issue_vbuf_rd_parity  (issue_vbuf_rd_parity),
       .issue_vbuf_rd_lane    (issue_vbuf_rd_lane),
       .vbuf_issue_lanes      (vbuf_issue_lanes),
-      .vbuf_issue_scales     (vbuf_issue_scales)
+      .vbuf_issue_scales     (vbuf_issue_scales),
+      .vbuf_issue_mids       (vbuf_issue_mids)
   );
 
   cit_sas_pbuf u_pbuf (

@@ -98,7 +98,8 @@ module cit_sas_acc
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   assign unused_fields = ^{rfu_sas_o.last_tile, rfu_sas_o.bank, rfu_sas_o.last_beat,
-      sas_fmcu_beat.swap, sas_fmcu_beat.head_dim_128, sas_fmcu_beat.data, sas_fmcu_beat.scales};
+      sas_fmcu_beat.swap, sas_fmcu_beat.head_dim_128, sas_fmcu_beat.data, sas_fmcu_beat.scales,
+      sas_fmcu_beat.mids};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

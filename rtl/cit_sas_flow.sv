@@ -317,13 +317,14 @@ module cit_sas_flow
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   assign unused_fields = ^{sas_fmcu_beat.swap, sas_fmcu_beat.head_dim_128, sas_fmcu_beat.data,
-      sas_fmcu_beat.scales, sas_fmcu_beat.side.index, sas_fmcu_beat.side.first_tile,
+      sas_fmcu_beat.scales, sas_fmcu_beat.mids, sas_fmcu_beat.side.index, sas_fmcu_beat.side.first_tile,
       sas_fmcu_beat.side.last_tile, sas_fmcu_beat.side.row_group,
       sas_fmcu_beat.side.half_valid, sas_fmcu_beat.side.key_valid, sas_fmcu_beat.side.group,
       sas_fmcu_beat.side.exp_alpha, pquant_sas_row.row_group, pquant_sas_row.row,
-      pquant_sas_row.half, pquant_sas_row.data, pquant_sas_row.scales, rfu_sas_o.row_group,
-      rfu_sas_o.lane, rfu_sas_o.last_tile, rfu_sas_o.bank, rfu_sas_o.o, rfu_post_o.row_group,
-      rfu_post_o.lane, rfu_post_o.last_tile, rfu_post_o.bank, rfu_post_o.o};
+      pquant_sas_row.half, pquant_sas_row.data, pquant_sas_row.scales, pquant_sas_row.sums,
+      rfu_sas_o.row_group, rfu_sas_o.lane, rfu_sas_o.last_tile, rfu_sas_o.bank, rfu_sas_o.o,
+      rfu_post_o.row_group, rfu_post_o.lane, rfu_post_o.last_tile, rfu_post_o.bank,
+      rfu_post_o.o};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -33,6 +33,7 @@ module cit_sas_issue
     output logic [KEY_W-1:0]       issue_vbuf_rd_lane,
     input  logic [    511:0]       vbuf_issue_lanes,
     input  logic [      3:0][15:0] vbuf_issue_scales,
+    input  logic [      3:0][15:0] vbuf_issue_mids,
 
     output logic       sas_fmcu_load_valid,
     output fmcu_load_t sas_fmcu_load,
@@ -220,20 +221,26 @@ module cit_sas_issue
   logic [PBUF_ROW_BITS-1:0] p_high_row_s1;
   logic [P_SCALE_W-1:0] p_low_scales_s1;
   logic [P_SCALE_W-1:0] p_high_scales_s1;
+  logic [P_SUM_W-1:0] p_low_sums_s1;
+  logic [P_SUM_W-1:0] p_high_sums_s1;
   fmcu_load_t load_s1;
 
   always_comb begin
     p_low_row_s1 = pbuf_issue_words[0][PBUF_ROW_BITS-1:0];
-    p_low_scales_s1 = pbuf_issue_words[0][P_WORD_W-1:PBUF_ROW_BITS];
+    p_low_scales_s1 = pbuf_issue_words[0][PBUF_ROW_BITS+:P_SCALE_W];
+    p_low_sums_s1 = pbuf_issue_words[0][PBUF_ROW_BITS+P_SCALE_W+:P_SUM_W];
     if (load_head_dim_128_s1) begin
       p_high_row_s1 = p_low_row_s1;
       p_high_scales_s1 = p_low_scales_s1;
+      p_high_sums_s1 = p_low_sums_s1;
     end else if (load_upper_valid_s1) begin
       p_high_row_s1 = pbuf_issue_words[1][PBUF_ROW_BITS-1:0];
-      p_high_scales_s1 = pbuf_issue_words[1][P_WORD_W-1:PBUF_ROW_BITS];
+      p_high_scales_s1 = pbuf_issue_words[1][PBUF_ROW_BITS+:P_SCALE_W];
+      p_high_sums_s1 = pbuf_issue_words[1][PBUF_ROW_BITS+P_SCALE_W+:P_SUM_W];
     end else begin
       p_high_row_s1 = '0;
       p_high_scales_s1 = '0;
+      p_high_sums_s1 = '0;
     end
   end
 
@@ -243,9 +250,11 @@ module cit_sas_issue
     if (load_kind_s1 == OP_QK) begin
       load_s1.data   = {512'd0, qbuf_issue_row};
       load_s1.scales = qbuf_issue_scales;
+      load_s1.sums   = '0;
     end else begin
       load_s1.data   = {p_high_row_s1, p_low_row_s1};
       load_s1.scales = {p_high_scales_s1, p_low_scales_s1};
+      load_s1.sums   = {p_high_sums_s1, p_low_sums_s1};
     end
   end
 
@@ -259,9 +268,11 @@ module cit_sas_issue
     if (beat_side_s1.op == OP_QK) begin
       beat_s1.data   = kbuf_issue_row;
       beat_s1.scales = kbuf_issue_scales;
+      beat_s1.mids   = '0;
     end else begin
       beat_s1.data   = {512'd0, vbuf_issue_lanes};
       beat_s1.scales = vbuf_issue_scales;
+      beat_s1.mids   = vbuf_issue_mids;
     end
   end
 

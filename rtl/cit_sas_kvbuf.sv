@@ -21,55 +21,67 @@ module cit_sas_kvbuf
     input  logic                   issue_vbuf_rd_parity,
     input  logic [KEY_W-1:0]       issue_vbuf_rd_lane,
     output logic [    511:0]       vbuf_issue_lanes,
-    output logic [      3:0][15:0] vbuf_issue_scales
+    output logic [      3:0][15:0] vbuf_issue_scales,
+    output logic [      3:0][15:0] vbuf_issue_mids
 );
 
   localparam int unsigned K_DEPTH = 2 * TILE_KEYS;
   localparam int unsigned K_SCALE_DEPTH = 2 * K_SCALE_WORDS;
   localparam int unsigned V_DEPTH = 2 * HALF_LANES;
   localparam int unsigned V_SCALE_DEPTH = 2 * V_SCALE_WORDS / 2;
+  localparam int unsigned V_MID_DEPTH = 2 * V_MID_WORDS / 2;
   localparam int unsigned K_ADDR_W = $clog2(K_DEPTH);
   localparam int unsigned K_SCALE_ADDR_W = $clog2(K_SCALE_DEPTH);
   localparam int unsigned V_ADDR_W = $clog2(V_DEPTH);
   localparam int unsigned V_SCALE_ADDR_W = $clog2(V_SCALE_DEPTH);
+  localparam int unsigned V_MID_ADDR_W = $clog2(V_MID_DEPTH);
 
   logic wr_k_s0;
   logic wr_v_s0;
   logic wr_k_scale_s0;
   logic wr_v_scale_s0;
+  logic wr_v_mid_s0;
   logic [K_ADDR_W-1:0] wr_k_addr_s0;
   logic [V_ADDR_W-1:0] wr_v_addr_s0;
   logic [K_SCALE_ADDR_W-1:0] wr_k_scale_addr_s0;
   logic [V_SCALE_ADDR_W-1:0] wr_v_scale_addr_s0;
+  logic [V_MID_ADDR_W-1:0] wr_v_mid_addr_s0;
   logic [K_ADDR_W-1:0] rd_k_addr_s0;
   logic [V_ADDR_W-1:0] rd_v_addr_s0;
   logic [K_SCALE_ADDR_W-1:0] rd_k_scale_addr_s0;
   logic [V_SCALE_ADDR_W-1:0] rd_v_scale_addr_s0;
+  logic [V_MID_ADDR_W-1:0] rd_v_mid_addr_s0;
   gbuf_word_t [K_ROW_WORDS-1:0] k_words_s1;
   gbuf_word_t k_scale_word_s1;
   gbuf_word_t [1:0] v_words_s1;
   gbuf_word_t [1:0] v_scale_words_s1;
+  gbuf_word_t [1:0] v_mid_words_s1;
   logic [1:0] key_in_word_s1;
   logic [2:0] lane_in_word_s1;
 
   // WRITE DECODE
-  // Slot words 0..255 are K, 256..383 V lanes, 384..399 K scales and 400..415 V scales.
+  // Slot words 0..255 are K, 256..383 V lanes, 384..399 K scales, 400..415 V scales and
+  // 416..431 V middles.
   assign wr_k_s0 = intake_buf_kv_wr_valid && !intake_buf_wr_offset[8];
   assign wr_v_s0 = intake_buf_kv_wr_valid && (intake_buf_wr_offset[8:7] == 2'b10);
   assign wr_k_scale_s0 = intake_buf_kv_wr_valid && (intake_buf_wr_offset[8:7] == 2'b11) &&
-      !intake_buf_wr_offset[4];
+      (intake_buf_wr_offset[5:4] == 2'b00);
   assign wr_v_scale_s0 = intake_buf_kv_wr_valid && (intake_buf_wr_offset[8:7] == 2'b11) &&
-      intake_buf_wr_offset[4];
+      (intake_buf_wr_offset[5:4] == 2'b01);
+  assign wr_v_mid_s0 = intake_buf_kv_wr_valid && (intake_buf_wr_offset[8:7] == 2'b11) &&
+      (intake_buf_wr_offset[5:4] == 2'b10);
 
   assign wr_k_addr_s0 = {intake_buf_wr_select, intake_buf_wr_offset[7:2]};
   assign wr_v_addr_s0 = {intake_buf_wr_select, intake_buf_wr_offset[5:0]};
   assign wr_k_scale_addr_s0 = {intake_buf_wr_select, intake_buf_wr_offset[3:0]};
   assign wr_v_scale_addr_s0 = {intake_buf_wr_select, intake_buf_wr_offset[2:0]};
+  assign wr_v_mid_addr_s0 = {intake_buf_wr_select, intake_buf_wr_offset[2:0]};
 
   assign rd_k_addr_s0 = {issue_kbuf_rd_parity, issue_kbuf_rd_key};
   assign rd_k_scale_addr_s0 = {issue_kbuf_rd_parity, issue_kbuf_rd_key[KEY_W-1:2]};
   assign rd_v_addr_s0 = {issue_vbuf_rd_parity, issue_vbuf_rd_lane};
   assign rd_v_scale_addr_s0 = {issue_vbuf_rd_parity, issue_vbuf_rd_lane[KEY_W-1:3]};
+  assign rd_v_mid_addr_s0 = {issue_vbuf_rd_parity, issue_vbuf_rd_lane[KEY_W-1:3]};
 
   // K ARRAYS
   for (genvar quarter = 0; quarter < K_ROW_WORDS; quarter++) begin : g_k_quarter
@@ -128,6 +140,19 @@ module cit_sas_kvbuf
         .waddr(wr_v_scale_addr_s0),
         .wdata(intake_buf_wr_data)
     );
+
+    cit_ram_1r1w #(
+        .DEPTH(V_MID_DEPTH),
+        .WIDTH(GBUF_WORD_W)
+    ) u_v_mids (
+        .clk  (clk),
+        .re   (issue_vbuf_rd_valid),
+        .raddr(rd_v_mid_addr_s0),
+        .rdata(v_mid_words_s1[side]),
+        .we   (wr_v_mid_s0 && (intake_buf_wr_offset[3] == 1'(side))),
+        .waddr(wr_v_mid_addr_s0),
+        .wdata(intake_buf_wr_data)
+    );
   end
 
   // READ SELECT
@@ -152,6 +177,9 @@ module cit_sas_kvbuf
   assign vbuf_issue_lanes = v_words_s1;
   assign vbuf_issue_scales = {
     v_scale_words_s1[1][lane_in_word_s1*32+:32], v_scale_words_s1[0][lane_in_word_s1*32+:32]
+  };
+  assign vbuf_issue_mids = {
+    v_mid_words_s1[1][lane_in_word_s1*32+:32], v_mid_words_s1[0][lane_in_word_s1*32+:32]
   };
 
 endmodule

@@ -23,7 +23,7 @@ module cit_sas_pbuf
   logic [P_WORD_W-1:0] wr_word_s0;
 
   assign wr_addr_s0 = {pquant_sas_row.tag[0], pquant_sas_row.row_group, pquant_sas_row.row};
-  assign wr_word_s0 = {pquant_sas_row.scales, pquant_sas_row.data};
+  assign wr_word_s0 = {pquant_sas_row.sums, pquant_sas_row.scales, pquant_sas_row.data};
   assign rd_addr_s0 = {issue_pbuf_rd_parity, issue_pbuf_rd_row_group, issue_pbuf_rd_row};
 
   // ARRAYS

@@ -13,7 +13,8 @@ package cit_sas_pkg;
   localparam int unsigned ACC_ADDR_W = $clog2(ACC_WORDS);
   localparam int unsigned ACC_WORD_W = NUM_DPUS * 2 * 32;
   localparam int unsigned P_SCALE_W = 2 * 16;  // key groups 0 and 1 of one row half
-  localparam int unsigned P_WORD_W = PBUF_ROW_BITS + P_SCALE_W;
+  localparam int unsigned P_SUM_W = 2 * P_CODE_SUM_W;  // code sums of key groups 0 and 1
+  localparam int unsigned P_WORD_W = PBUF_ROW_BITS + P_SCALE_W + P_SUM_W;
   localparam int unsigned RG_COUNT_W = $clog2(NUM_ROW_GROUPS + 1);
   localparam int unsigned NUM_TILE_TAGS = 1 << TILE_TAG_W;
 
@@ -22,6 +23,7 @@ package cit_sas_pkg;
   localparam int unsigned K_SCALE_WORDS = TILE_KEYS / 4;
   localparam int unsigned V_DATA_WORDS = LANES;
   localparam int unsigned V_SCALE_WORDS = LANES / 8;
+  localparam int unsigned V_MID_WORDS = LANES / 8;
   localparam int unsigned K_PHASE_WORDS = K_DATA_WORDS + K_SCALE_WORDS;
 
   localparam logic [RG_W-1:0] LAST_ROW_GROUP = RG_W'(NUM_ROW_GROUPS - 1);

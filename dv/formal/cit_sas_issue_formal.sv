@@ -76,6 +76,7 @@ module cit_sas_issue_formal
       .issue_vbuf_rd_lane     (issue_vbuf_rd_lane),
       .vbuf_issue_lanes       ('0),
       .vbuf_issue_scales      ('0),
+      .vbuf_issue_mids        ('0),
       .sas_fmcu_load_valid    (sas_fmcu_load_valid),
       .sas_fmcu_load          (sas_fmcu_load),
       .sas_fmcu_beat_valid    (sas_fmcu_beat_valid),
