@@ -19,6 +19,7 @@ rtl/cit_dma_wr.sv
 rtl/cit_fifo.sv
 rtl/cit_fmcu.sv
 rtl/cit_fmcu_dpu.sv
+rtl/cit_fmcu_mid.sv
 rtl/cit_fp32_add.sv
 rtl/cit_fp32_mul.sv
 rtl/cit_gbuf.sv

@@ -20,9 +20,12 @@ module cit_fmcu
   localparam logic [1:0] WIDTH_64 = 2'd1;
   localparam logic [1:0] WIDTH_128 = 2'd2;
 
+  localparam int unsigned MID_STAGE = 5;  // where the DPUs take the V middles
+
   typedef struct packed {
-    logic [1023:0]    data;
-    logic [3:0][15:0] scales;
+    logic [1023:0]                data;
+    logic [3:0][15:0]             scales;
+    logic [3:0][P_CODE_SUM_W-1:0] sums;
   } stationary_t;
 
   // SHADOW AND ACTIVE ROWS
@@ -122,16 +125,32 @@ module cit_fmcu
     end
   end
 
+  // V MIDDLES
+  // One copy serves all eight DPUs. Only PV uses them, so a QK beat leaves them as they are.
+  logic [3:0][15:0] mids_q[1:MID_STAGE];
+
+  always_ff @(posedge clk) begin
+    if (sas_fmcu_beat_valid && op_pv_s0) begin
+      mids_q[1] <= sas_fmcu_beat.mids;
+    end
+    for (int stage = 2; stage <= MID_STAGE; stage++) begin
+      if (valid_q[stage-1] && side_q[stage-1].op == OP_PV) begin
+        mids_q[stage] <= mids_q[stage-1];
+      end
+    end
+  end
+
   // DOT-PRODUCT UNITS
   // Each unit keeps its rows in its own scope, so they stay flops and are never a memory.
-  logic [NUM_DPUS-1:0][1:0][31:0] value_s12;
+  logic [NUM_DPUS-1:0][1:0][31:0] value_s14;
 
   for (genvar dpu = 0; dpu < NUM_DPUS; dpu++) begin : g_dpu
-    stationary_t                   shadow_q;
-    logic        [      3:0][15:0] active_scales_q;
-    logic        [LANES-1:0][ 8:0] shadow_wide;  // P, unsigned
-    logic        [LANES-1:0][ 3:0] narrow_s1;
-    logic        [LANES-1:0][ 8:0] wide_s1;
+    stationary_t                               shadow_q;
+    logic        [      3:0][            15:0] active_scales_q;
+    logic        [      3:0][P_CODE_SUM_W-1:0] active_sums_q;
+    logic        [LANES-1:0][             8:0] shadow_wide;  // P, unsigned
+    logic        [LANES-1:0][             3:0] narrow_s1;
+    logic        [LANES-1:0][             8:0] wide_s1;
 
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -141,10 +160,15 @@ module cit_fmcu
 
     always_ff @(posedge clk) begin
       if (sas_fmcu_load_valid && (sas_fmcu_load.dpu == 3'(dpu))) begin
-        shadow_q <= '{data: sas_fmcu_load.data, scales: sas_fmcu_load.scales};
+        shadow_q <= '{
+            data: sas_fmcu_load.data,
+            scales: sas_fmcu_load.scales,
+            sums: sas_fmcu_load.sums
+        };
       end
       if (swap_now) begin
         active_scales_q <= shadow_q.scales;
+        active_sums_q   <= shadow_q.sums;
       end
       if (narrow_enable_s0) begin
         narrow_s1 <= op_pv_s0 ? beat_narrow_s0 : shadow_q.data[4*LANES-1:0];
@@ -165,13 +189,15 @@ module cit_fmcu
         .wide_s1(wide_s1),
         .row_scales_s1(active_scales_q),
         .beat_scales_s1(beat_scales_s1),
-        .value_s12(value_s12[dpu])
+        .row_sums_s1(active_sums_q),
+        .beat_mids_s5(mids_q[MID_STAGE]),
+        .value_s14(value_s14[dpu])
     );
   end
 
   // RESULT
   assign fmcu_rfu_result_valid = valid_q[FMCU_LATENCY];
   assign fmcu_rfu_result.side  = side_q[FMCU_LATENCY];
-  assign fmcu_rfu_result.value = value_s12;
+  assign fmcu_rfu_result.value = value_s14;
 
 endmodule

@@ -13,7 +13,9 @@ module cit_fmcu_dpu
     input  logic [LANES-1:0][ 8:0] wide_s1,
     input  logic [      3:0][15:0] row_scales_s1,
     input  logic [      3:0][15:0] beat_scales_s1,
-    output logic [      1:0][31:0] value_s12
+    input  logic [      3:0][P_CODE_SUM_W-1:0] row_sums_s1,
+    input  logic [      3:0][15:0] beat_mids_s5,
+    output logic [      1:0][31:0] value_s14
 );
 
   // Group width codes shared with cit_fmcu
@@ -30,7 +32,7 @@ module cit_fmcu_dpu
   localparam int unsigned PART_W = 16;
   localparam int unsigned GROUP_SUM_W = 18;
   localparam int unsigned SLOT_SUM_W = 20;
-  localparam int unsigned LAST_STAGE = 11;
+  localparam int unsigned LAST_STAGE = 13;
 
   typedef struct packed {
     logic       valid;
@@ -202,6 +204,8 @@ module cit_fmcu_dpu
   logic [3:0][15:0] beat_scales_s2;
   logic [3:0][15:0] beat_scales_s3;
   logic [3:0][15:0] row_pick_s3;
+  logic [3:0][P_CODE_SUM_W-1:0] row_sums_s2;
+  logic [3:0][P_CODE_SUM_W-1:0] row_sums_s3;
   logic [3:0][15:0] beat_pick_s3;
   scale_partial_t scale_partial_s3[NUM_GROUPS];
   scale_partial_t scale_partial_s4[NUM_GROUPS];
@@ -213,10 +217,12 @@ module cit_fmcu_dpu
     if (beat_valid_s1) begin
       row_scales_s2  <= row_scales_s1;
       beat_scales_s2 <= beat_scales_s1;
+      row_sums_s2    <= row_sums_s1;
     end
     if (control_q[2].valid) begin
       row_scales_s3  <= row_scales_s2;
       beat_scales_s3 <= beat_scales_s2;
+      row_sums_s3    <= row_sums_s2;
     end
   end
 
@@ -424,107 +430,142 @@ module cit_fmcu_dpu
     end
   end
 
+  // MIDDLE RETURN
+  logic [DPU_GROUPS-1:0][31:0] term_pack_s7;
+  logic [DPU_GROUPS-1:0][31:0] value_pack_s9;
+  fp32_t value_s9[NUM_GROUPS];
+  logic u_enable;
+  logic w_enable;
+  logic sum_enable;
+
+  assign u_enable = (control_q[3].valid && control_q[3].op_pv) ||
+      (control_q[4].valid && control_q[4].op_pv);
+  assign w_enable = (control_q[5].valid && control_q[5].op_pv) ||
+      (control_q[6].valid && control_q[6].op_pv);
+  assign sum_enable = control_q[7].valid || control_q[8].valid;
+
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      term_pack_s7[group] = term_s7[group];
+      value_s9[group] = value_pack_s9[group];
+    end
+  end
+
+  cit_fmcu_mid u_mid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .u_enable(u_enable),
+      .w_enable(w_enable),
+      .sum_enable(sum_enable),
+      .op_pv_s9(control_q[9].op_pv),
+      .code_sums_s3(row_sums_s3),
+      .row_scales_s3(row_scales_s3),
+      .mids_s5(beat_mids_s5),
+      .term_s7(term_pack_s7),
+      .value_s9(value_pack_s9)
+  );
+
   // GROUP ADDER TREE
-  // First level: adder A takes terms 0 and 1 (0 and 2 for a 128-wide QK row at width 64),
-  // adder B takes terms 2 and 3.
-  fp32_t first_a_in_s7;
-  fp32_t first_a_s9;
-  fp32_t first_b_s9;
-  fp32_t second_s11;
+  // First level: adder A takes values 0 and 1 (0 and 2 for a 128-wide QK row at width 64),
+  // adder B takes values 2 and 3.
+  fp32_t first_a_in_s9;
+  fp32_t first_a_s11;
+  fp32_t first_b_s11;
+  fp32_t second_s13;
   logic  first_enable;
   logic  second_enable;
-  logic  pair_64_s7;
+  logic  pair_64_s9;
 
-  assign pair_64_s7 = (control_q[7].width == WIDTH_64) && !control_q[7].op_pv &&
-      control_q[7].head_dim_128;
-  assign first_a_in_s7 = pair_64_s7 ? term_s7[2] : term_s7[1];
-  assign first_enable = control_q[7].valid || control_q[8].valid;
-  assign second_enable = control_q[9].valid || control_q[10].valid;
+  assign pair_64_s9 = (control_q[9].width == WIDTH_64) && !control_q[9].op_pv &&
+      control_q[9].head_dim_128;
+  assign first_a_in_s9 = pair_64_s9 ? value_s9[2] : value_s9[1];
+  assign first_enable = control_q[9].valid || control_q[10].valid;
+  assign second_enable = control_q[11].valid || control_q[12].valid;
 
   cit_fp32_add u_first_a (
       .clk(clk),
       .rst_n(rst_n),
       .en(first_enable),
-      .a(term_s7[0]),
-      .b(first_a_in_s7),
-      .y(first_a_s9)
+      .a(value_s9[0]),
+      .b(first_a_in_s9),
+      .y(first_a_s11)
   );
 
   cit_fp32_add u_first_b (
       .clk(clk),
       .rst_n(rst_n),
       .en(first_enable),
-      .a(term_s7[2]),
-      .b(term_s7[3]),
-      .y(first_b_s9)
+      .a(value_s9[2]),
+      .b(value_s9[3]),
+      .y(first_b_s11)
   );
 
   cit_fp32_add u_second (
       .clk(clk),
       .rst_n(rst_n),
       .en(second_enable),
-      .a(first_a_s9),
-      .b(first_b_s9),
-      .y(second_s11)
+      .a(first_a_s11),
+      .b(first_b_s11),
+      .y(second_s13)
   );
 
   // BYPASS DELAYS
   // Each two-flop delay advances with the adder it runs beside, so the two stay aligned.
-  fp32_t term_0_s8;
-  fp32_t term_2_s8;
-  fp32_t term_0_s9;
-  fp32_t term_2_s9;
-  fp32_t term_0_s10;
-  fp32_t term_2_s10;
-  fp32_t term_0_s11;
-  fp32_t term_2_s11;
-  fp32_t first_a_s10;
-  fp32_t first_b_s10;
-  fp32_t first_a_s11;
-  fp32_t first_b_s11;
+  fp32_t value_0_s10;
+  fp32_t value_2_s10;
+  fp32_t value_0_s11;
+  fp32_t value_2_s11;
+  fp32_t value_0_s12;
+  fp32_t value_2_s12;
+  fp32_t value_0_s13;
+  fp32_t value_2_s13;
+  fp32_t first_a_s12;
+  fp32_t first_b_s12;
+  fp32_t first_a_s13;
+  fp32_t first_b_s13;
 
   always_ff @(posedge clk) begin
     if (first_enable) begin
-      term_0_s8 <= term_s7[0];
-      term_2_s8 <= term_s7[2];
-      term_0_s9 <= term_0_s8;
-      term_2_s9 <= term_2_s8;
+      value_0_s10 <= value_s9[0];
+      value_2_s10 <= value_s9[2];
+      value_0_s11 <= value_0_s10;
+      value_2_s11 <= value_2_s10;
     end
     if (second_enable) begin
-      term_0_s10  <= term_0_s9;
-      term_2_s10  <= term_2_s9;
-      first_a_s10 <= first_a_s9;
-      first_b_s10 <= first_b_s9;
-      term_0_s11  <= term_0_s10;
-      term_2_s11  <= term_2_s10;
-      first_a_s11 <= first_a_s10;
-      first_b_s11 <= first_b_s10;
+      value_0_s12 <= value_0_s11;
+      value_2_s12 <= value_2_s11;
+      first_a_s12 <= first_a_s11;
+      first_b_s12 <= first_b_s11;
+      value_0_s13 <= value_0_s12;
+      value_2_s13 <= value_2_s12;
+      first_a_s13 <= first_a_s12;
+      first_b_s13 <= first_b_s12;
     end
   end
 
   // RESULT SELECT
-  logic [1:0][31:0] value_s11;
+  logic [1:0][31:0] value_s13;
 
   always_comb begin
-    if (!control_q[11].op_pv && control_q[11].head_dim_128) begin
-      unique case (control_q[11].width)
-        WIDTH_32: value_s11[0] = second_s11;
-        WIDTH_64: value_s11[0] = first_a_s11;
-        default:  value_s11[0] = term_0_s11;
+    if (!control_q[13].op_pv && control_q[13].head_dim_128) begin
+      unique case (control_q[13].width)
+        WIDTH_32: value_s13[0] = second_s13;
+        WIDTH_64: value_s13[0] = first_a_s13;
+        default:  value_s13[0] = value_0_s13;
       endcase
-      value_s11[1] = FP32_ZERO;
-    end else if (control_q[11].width == WIDTH_32) begin
-      value_s11[0] = first_a_s11;
-      value_s11[1] = first_b_s11;
+      value_s13[1] = FP32_ZERO;
+    end else if (control_q[13].width == WIDTH_32) begin
+      value_s13[0] = first_a_s13;
+      value_s13[1] = first_b_s13;
     end else begin
-      value_s11[0] = term_0_s11;
-      value_s11[1] = term_2_s11;
+      value_s13[0] = value_0_s13;
+      value_s13[1] = value_2_s13;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (control_q[11].valid) begin
-      value_s12 <= value_s11;
+    if (control_q[13].valid) begin
+      value_s14 <= value_s13;
     end
   end
 

@@ -112,7 +112,7 @@ FORMAL_SAS_PKG_EDITS := \
 	-e 's/BLOCK_ROWS = 128;/BLOCK_ROWS = 4;/' \
 	-e 's/ROW_GROUP_ROWS = 8;/ROW_GROUP_ROWS = 2;/' \
 	-e 's/NUM_DPUS = 8;/NUM_DPUS = 2;/' \
-	-e 's/FMCU_LATENCY = 12;/FMCU_LATENCY = 2;/'
+	-e 's/FMCU_LATENCY = 14;/FMCU_LATENCY = 2;/'
 
 FORMAL_SAS_PROOFS := \
 	sas_issue \

@@ -14,7 +14,8 @@
 namespace {
 
 constexpr int kDpus = 8;
-constexpr int kLatency = 12;  // FMCU_LATENCY
+constexpr int kLatency = 14;  // FMCU_LATENCY
+constexpr int kSumBits = 14;  // P_CODE_SUM_W
 constexpr int kRowWords = 32;
 
 // SIDE FIELDS (mac_side_t, most significant first)
@@ -42,6 +43,7 @@ struct Side {
 struct Stationary {
   uint32_t data[kRowWords];
   uint16_t scale[4];
+  uint32_t sum[4];  // PV: P code sums, {hi g1, hi g0, lo g1, lo g0} as the scales
 };
 
 struct Beat {
@@ -50,6 +52,7 @@ struct Beat {
   int group;  // 32, 64 or 128
   uint32_t data[kRowWords];
   uint16_t scale[4];
+  uint16_t mid[4];
   Side side;
 };
 
@@ -57,6 +60,16 @@ struct Expected {
   uint64_t cycle;
   uint64_t side;
   uint32_t value[kDpus][2];
+};
+
+// Cases counted by the reference
+struct Coverage {
+  uint64_t pv_lanes = 0;
+  uint64_t mid_zero_terms = 0;     // mid = +0, checked against group_term
+  uint64_t mid_zero_flips = 0;     // of those, a -0 term that became +0
+  uint64_t mid_large_terms = 0;    // |mid| at 2^119 or 2^118
+  uint64_t sum_zero_terms = 0;     // c = 0 with a non-zero mid
+  uint64_t qk_negative_zero = 0;   // QK scores of -0
 };
 
 int field(const uint32_t* words, int bit, int width, bool is_signed) {
@@ -78,7 +91,39 @@ void set_field(uint32_t* words, int bit, int width, uint32_t value) {
 }
 
 // REFERENCE (Scores and Output update sections of the numerics specification)
-void reference(const Stationary* rows, const Beat& beat, uint32_t out[kDpus][2]) {
+// With mid = +0 a group term equals group_term, except that -0 becomes +0. This holds for the
+// scales that P quantization can give (u finite and not negative), so other scales are skipped.
+void check_mid_zero(const int32_t* p, const uint16_t* p_scale, const int32_t* v,
+                    const uint16_t* v_scale, const uint16_t* v_mid, int group, Coverage& cov,
+                    uint64_t& errors) {
+  const int width = group < 64 ? group : 64;
+  for (int g = 0; g < 64 / width; ++g) {
+    int32_t n = 0;
+    uint32_t c = 0;
+    for (int key = g * width; key < (g + 1) * width; ++key) {
+      n += p[key] * v[key];
+      c += static_cast<uint32_t>(p[key]);
+    }
+    const uint16_t exponent = (v_mid[g] >> 7) & 0xFF;
+    if (exponent == 245 || exponent == 246) ++cov.mid_large_terms;
+    if (c == 0 && (v_mid[g] & 0x7FFF) != 0) ++cov.sum_zero_terms;
+    const uint32_t u = cit::fp_mul(cit::fp_i2f(static_cast<int32_t>(c)), cit::bf16_widen(p_scale[g]));
+    if (v_mid[g] != 0 || (u >> 31) != 0 || cit::fp_is_nonfinite(u)) continue;
+    const uint32_t plain = cit::group_term(n, p_scale[g], v_scale[g]);
+    const uint32_t with_mid = cit::group_term_mid(n, c, p_scale[g], v_scale[g], v_mid[g]);
+    const uint32_t want = plain == 0x80000000u ? 0u : plain;
+    ++cov.mid_zero_terms;
+    if (plain == 0x80000000u) ++cov.mid_zero_flips;
+    if (with_mid != want) {
+      if (errors < 20)
+        std::printf("model: group_term_mid %08x with mid +0, group_term %08x\n", with_mid, plain);
+      ++errors;
+    }
+  }
+}
+
+void reference(const Stationary* rows, const Beat& beat, uint32_t out[kDpus][2], Coverage& cov,
+               uint64_t& errors) {
   for (int dpu = 0; dpu < kDpus; ++dpu) {
     const Stationary& row = rows[dpu];
     if (!beat.pv) {
@@ -92,6 +137,8 @@ void reference(const Stationary* rows, const Beat& beat, uint32_t out[kDpus][2])
                      score);
       out[dpu][0] = score[0];
       out[dpu][1] = beat.head_dim_128 ? 0u : score[1];
+      if (score[0] == 0x80000000u) ++cov.qk_negative_zero;
+      if (!beat.head_dim_128 && score[1] == 0x80000000u) ++cov.qk_negative_zero;
     } else {
       for (int half = 0; half < 2; ++half) {
         int32_t p[64], v[64];
@@ -101,7 +148,10 @@ void reference(const Stationary* rows, const Beat& beat, uint32_t out[kDpus][2])
         }
         const uint16_t p_scale[2] = {row.scale[2 * half], row.scale[2 * half + 1]};
         const uint16_t v_scale[2] = {beat.scale[2 * half], beat.scale[2 * half + 1]};
-        out[dpu][half] = cit::pv_lane(p, p_scale, v, v_scale, beat.group);
+        const uint16_t v_mid[2] = {beat.mid[2 * half], beat.mid[2 * half + 1]};
+        out[dpu][half] = cit::pv_lane_mid(p, p_scale, v, v_scale, v_mid, beat.group);
+        check_mid_zero(p, p_scale, v, v_scale, v_mid, beat.group, cov, errors);
+        ++cov.pv_lanes;
       }
     }
   }
@@ -114,6 +164,19 @@ class Generator {
 
   uint32_t next(uint32_t n) { return static_cast<uint32_t>(rng_() % n); }
   bool chance(int percent) { return next(100) < static_cast<uint32_t>(percent); }
+
+  // V middle: +0 often, 2^118 and 2^119 (the largest below the 2^120 bound), and any sign.
+  uint16_t mid() {
+    const uint32_t pick = next(100);
+    if (pick < 25) return 0x0000;
+    if (pick < 27) return 0x8000;
+    if (pick < 29) return static_cast<uint16_t>(next(0x80));  // subnormal, read as zero
+    if (pick < 39)
+      return static_cast<uint16_t>((chance(50) ? 0x8000 : 0) | ((245 + next(2)) << 7) | next(128));
+    if (pick < 40) return static_cast<uint16_t>(0x7F80 | (chance(50) ? 0 : 1 + next(0x7F)));
+    const uint32_t exponent = 90 + next(100);
+    return static_cast<uint16_t>((chance(50) ? 0x8000 : 0) | (exponent << 7) | next(128));
+  }
 
   uint16_t scale() {
     const uint32_t pick = next(100);
@@ -159,10 +222,20 @@ class Generator {
     if (pv) {
       codes(row.data, 0, 64, 8, false);
       codes(row.data, 512, 64, 8, false);
+      if (chance(10)) {
+        for (int key = 0; key < 64; ++key) set_field(row.data, 512 * next(2) + 8 * key, 8, 0);
+      }
     } else {
       codes(row.data, 0, 128, 4, true);
+      if (chance(10)) {
+        for (int lane = 0; lane < 128; ++lane) set_field(row.data, 4 * lane, 4, 0);
+      }
     }
     for (auto& s : row.scale) s = scale();
+    if (!pv && chance(10)) {
+      for (auto& s : row.scale) s |= 0x8000;
+    }
+    for (auto& s : row.sum) s = 0;
     return row;
   }
 
@@ -174,6 +247,7 @@ class Generator {
       codes(beat.data, 0, 128, 8, true);
     }
     for (auto& s : beat.scale) s = scale();
+    for (auto& m : beat.mid) m = beat.pv ? mid() : static_cast<uint16_t>(rng_());
   }
 
   std::mt19937_64& rng() { return rng_; }
@@ -181,6 +255,19 @@ class Generator {
  private:
   std::mt19937_64 rng_;
 };
+
+// P code sums of each head half and key group, as the P quantizer writes them
+void set_sums(Stationary& row, int group) {
+  for (int half = 0; half < 2; ++half) {
+    uint32_t sums[2] = {0, 0};
+    for (int key = 0; key < 64; ++key) {
+      const int g = (group == 32 && key >= 32) ? 1 : 0;
+      sums[g] += static_cast<uint32_t>(field(row.data, 512 * half + 8 * key, 8, false));
+    }
+    row.sum[2 * half] = sums[0];
+    row.sum[2 * half + 1] = sums[1];
+  }
+}
 
 struct Op {
   bool pv;
@@ -206,6 +293,7 @@ int main(int argc, char** argv) {
   uint64_t checked = 0;
   uint64_t errors = 0;
   std::deque<Expected> expected;
+  Coverage cov;
 
   auto tick = [&]() {
     top->clk = 0;
@@ -278,7 +366,14 @@ int main(int argc, char** argv) {
     const int g = static_cast<int>(gen.next(3));
     op.group = 32 << g;
     op.beats = gen.chance(30) ? 64 : 1 + static_cast<int>(gen.next(20));
-    for (auto& row : op.rows) row = gen.stationary(op.pv);
+    for (auto& row : op.rows) {
+      row = gen.stationary(op.pv);
+      if (op.pv) {
+        set_sums(row, op.group);
+      } else {
+        for (auto& s : row.sum) s = gen.next(1u << kSumBits);  // QK ignores them
+      }
+    }
     counts[op.pv][op.head_dim_128][g]++;
     return op;
   };
@@ -349,12 +444,14 @@ int main(int argc, char** argv) {
       for (int w = 0; w < kRowWords; ++w) top->beat_data[w] = beat.data[w];
       top->beat_scales = 0;
       for (int s = 3; s >= 0; --s) top->beat_scales = (top->beat_scales << 16) | beat.scale[s];
+      top->beat_mids = 0;
+      for (int s = 3; s >= 0; --s) top->beat_mids = (top->beat_mids << 16) | beat.mid[s];
       top->beat_side = beat.side.pack();
 
       Expected e;
       e.cycle = cycle + kLatency;
       e.side = beat.side.pack();
-      reference(active, beat, e.value);
+      reference(active, beat, e.value, cov, errors);
       expected.push_back(e);
       --current_left;
     }
@@ -374,6 +471,9 @@ int main(int argc, char** argv) {
       top->load_scales = 0;
       for (int s = 3; s >= 0; --s)
         top->load_scales = (top->load_scales << 16) | next.rows[next_loaded].scale[s];
+      top->load_sums = 0;
+      for (int s = 3; s >= 0; --s)
+        top->load_sums = (top->load_sums << kSumBits) | next.rows[next_loaded].sum[s];
     }
 
     if (top->load_valid) ++next_loaded;
@@ -393,6 +493,20 @@ int main(int argc, char** argv) {
   std::printf("fmcu: %llu results checked over %llu cycles, %llu errors\n",
               static_cast<unsigned long long>(checked), static_cast<unsigned long long>(cycle),
               static_cast<unsigned long long>(errors));
+  std::printf("  PV lanes %llu, terms with mid +0 %llu (-0 to +0 %llu), mid near 2^119 %llu, "
+              "c = 0 with a mid %llu; QK scores of -0 %llu\n",
+              static_cast<unsigned long long>(cov.pv_lanes),
+              static_cast<unsigned long long>(cov.mid_zero_terms),
+              static_cast<unsigned long long>(cov.mid_zero_flips),
+              static_cast<unsigned long long>(cov.mid_large_terms),
+              static_cast<unsigned long long>(cov.sum_zero_terms),
+              static_cast<unsigned long long>(cov.qk_negative_zero));
+  const bool covered = cov.mid_zero_flips > 0 && cov.mid_large_terms > 0 &&
+                       cov.sum_zero_terms > 0 && cov.qk_negative_zero > 0;
+  if (!covered) {
+    std::printf("a required case was not reached\n");
+    ++errors;
+  }
   const char* op_name[2] = {"QK", "PV"};
   for (int pv = 0; pv < 2; ++pv)
     for (int d = 0; d < 2; ++d)

@@ -9,11 +9,13 @@ module fmcu_tb_top
     input  logic [            2:0] load_dpu,
     input  logic [         1023:0] load_data,
     input  logic [           63:0] load_scales,
+    input  logic [4*P_CODE_SUM_W-1:0] load_sums,
     input  logic                   beat_valid,
     input  logic                   beat_swap,
     input  logic                   beat_head_dim_128,
     input  logic [         1023:0] beat_data,
     input  logic [           63:0] beat_scales,
+    input  logic [           63:0] beat_mids,
     input  logic [           53:0] beat_side,
     output logic                   result_valid,
     output logic [           53:0] result_side,
@@ -24,12 +26,19 @@ module fmcu_tb_top
   fmcu_beat_t   beat;
   fmcu_result_t result;
 
-  assign load = '{op: mac_op_e'(load_op), dpu: load_dpu, data: load_data, scales: load_scales};
+  assign load = '{
+          op: mac_op_e'(load_op),
+          dpu: load_dpu,
+          data: load_data,
+          scales: load_scales,
+          sums: load_sums
+      };
   assign beat = '{
           swap: beat_swap,
           head_dim_128: beat_head_dim_128,
           data: beat_data,
           scales: beat_scales,
+          mids: beat_mids,
           side: beat_side
       };
 

@@ -9,6 +9,7 @@ FMCU_RTL := \
 	$(FMCU_ROOT)/rtl/cit_fp32_mul.sv \
 	$(FMCU_ROOT)/rtl/cit_fp32_add.sv \
 	$(FMCU_ROOT)/rtl/cit_fmcu_dpu.sv \
+	$(FMCU_ROOT)/rtl/cit_fmcu_mid.sv \
 	$(FMCU_ROOT)/rtl/cit_fmcu.sv \
 	$(FMCU_ROOT)/rtl/checkers/cit_fmcu_checker.sv \
 	$(FMCU_ROOT)/dv/unit/fmcu/fmcu_tb_top.sv
