@@ -55,6 +55,26 @@ module cit_pquant_checker
   assert property (@(posedge clk) disable iff (!rst_n) quant_valid_q3 |-> codes_in_range)
   else $error("P code above 255");
 
+  // CODE SUMS
+  // The sums of the two key groups add up to the sum of the row half's codes, whatever the width.
+  localparam int unsigned ROW_CODES = 64;
+
+  logic [P_CODE_SUM_W:0] row_code_total;
+
+  always_comb begin
+    row_code_total = '0;
+    for (int code = 0; code < ROW_CODES; code++) begin
+      row_code_total = row_code_total + (P_CODE_SUM_W + 1)'(pquant_sas_row.data[8*code+:8]);
+    end
+  end
+
+  a_code_sums :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pquant_sas_row_valid |->
+      row_code_total == (P_CODE_SUM_W + 1)'(pquant_sas_row.sums[0]) +
+      (P_CODE_SUM_W + 1)'(pquant_sas_row.sums[1]))
+  else $error("P code sums do not add up to the codes of the row half");
+
   // INPUT ORDER
   logic [1:0] next_chunk_q;
 
