@@ -318,8 +318,9 @@ accumulator. Work is dispatched by row groups of 8 query rows.
 * ``cit_rfu`` keeps the row group's scores until their row maximum is known,
   then computes P, the rescale factor r and the row sum, and ``cit_pquant``
   writes quantized P rows into the P buffer of the tile's tag.
-* PV: each DPU holds one P row. V lanes ``a`` and ``a + 64`` stream together for
-  64 cycles, giving 16 outputs per cycle, and the RFU applies the update with
+* PV: each DPU holds one P row with its code sums. V lanes ``a`` and ``a + 64``
+  stream together with their scales and middles for 64 cycles, giving 16
+  outputs per cycle, and the RFU applies the update with
   the old accumulator value read in step with the FMCU result. On the last
   tile of a block the results go to Post.
 
@@ -400,7 +401,7 @@ FP32 multiply                  2
 FP32 add                       2
 reciprocal                     13
 global buffer read             5
-FMCU beat to result            12
+FMCU beat to result            14
 ============================== =======
 
 Abort drain
@@ -460,8 +461,7 @@ Rotation and V middles
 ----------------------
 
 This section places the steps of Numerics, Rotation and V middles, in the
-units. Those steps are specified and not built, so the RTL has none of what
-follows and runs the plain scheme.
+units. Of these steps only the core's part (Core below) is built.
 
 Rotation in the quantizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,16 +593,20 @@ target 2.
 Core
 ~~~~
 
+The core's part is built as follows.
+
 * The intake copies the middle words into the local V buffer beside the V
-  scales, 16 more words per tile buffer and 432 slot reads per post.
+  scales, 16 more words per tile buffer and 432 slot reads per post. The
+  middles have two RAMs of their own, split by lane half as the V scales
+  are, so one read gives the middles of lanes ``a`` and ``a + 64``.
 * ``cit_pquant`` adds a 16-code adder tree per chunk and a 14-bit accumulator
   per key group for ``c``. The codes need ``inv``, so ``c`` is complete only
-  after the row's last chunk has been coded. The tree and the accumulator
-  take one stage after the codes, and a P row half leaves one cycle later
-  than in the plain scheme, with ``c`` of both key groups in its word (``c``
-  of key group 1 is 0 at ``kw = 64``). PV of a row group starts from the P
-  buffer's count of finished row groups (Query halves), so the scheduler
-  needs no latency figure for it. The P buffer word of a row half grows from
+  after the row's last chunk has been coded. The codes are registered, the
+  tree and the accumulator take the stage after them, and a P row half
+  leaves one cycle later than in the plain scheme, with ``c`` of both key
+  groups in its word (``c`` of key group 1 is 0 at ``kw = 64``). PV of a
+  row group starts from the P buffer's count of finished row groups (Query
+  halves), so the scheduler needs no latency figure for it. The P buffer word of a row half grows from
   544 to 572 bits (512 bits of codes, two BF16 scales and two 14-bit sums),
   which still fits the nine 64-bit macro columns of the present P buffer.
 * In ``cit_fmcu_dpu`` a PV operation takes ``c`` with the P row (beside
@@ -616,6 +620,22 @@ Core
   passes that stage as a delay rather than through the adder, because
   ``add(-0, +0)`` would turn a -0 score into +0, and the scheduler takes 14
   as the FMCU latency of both operations.
+* The group term stages sit in ``cit_fmcu_mid``, one per DPU: ``u`` in
+  stages 3 and 4, ``w`` in stages 5 and 6 and the adder in stages 7 and 8.
+  ``cit_fmcu`` carries the middles of a beat to stage 5 once for all eight
+  DPUs. The ``u`` and ``w`` registers advance only for PV beats.
+* Both multipliers keep every limit of ``mul`` (a NaN or infinite operand,
+  overflow and the flush below 2^-126), although P quantization never gives
+  ``u`` an infinite or tiny value. The FMCU then matches the model for any
+  scale word, which the unit test relies on.
+
+``make test-fmcu`` checks QK and PV against ``score_row`` and ``pv_lane_mid``
+of the reference model, with random middles (+0, 2^118 and 2^119 among them),
+``c = 0``, one and two key groups at both head dimensions and -0 scores. It
+also checks in the model that a group term with ``mid = +0`` is the plain one
+with -0 made +0. ``make test-pquant`` checks the P codes, scales and sums
+against ``quantize_group``, and the P quantizer's checker asserts that the two
+sums of a row half add up to its codes.
 
 Cost
 ~~~~

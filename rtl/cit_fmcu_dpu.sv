@@ -3,19 +3,19 @@ module cit_fmcu_dpu
   import cit_pkg::*;
   import cit_fp_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   beat_valid_s1,
-    input  logic                   op_pv_s1,
-    input  logic                   head_dim_128_s1,
-    input  logic [      1:0]       width_s1,
-    input  logic [LANES-1:0][ 3:0] narrow_s1,
-    input  logic [LANES-1:0][ 8:0] wide_s1,
-    input  logic [      3:0][15:0] row_scales_s1,
-    input  logic [      3:0][15:0] beat_scales_s1,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               beat_valid_s1,
+    input  logic                               op_pv_s1,
+    input  logic                               head_dim_128_s1,
+    input  logic [      1:0]                   width_s1,
+    input  logic [LANES-1:0][             3:0] narrow_s1,
+    input  logic [LANES-1:0][             8:0] wide_s1,
+    input  logic [      3:0][            15:0] row_scales_s1,
+    input  logic [      3:0][            15:0] beat_scales_s1,
     input  logic [      3:0][P_CODE_SUM_W-1:0] row_sums_s1,
-    input  logic [      3:0][15:0] beat_mids_s5,
-    output logic [      1:0][31:0] value_s14
+    input  logic [      3:0][            15:0] beat_mids_s5,
+    output logic [      1:0][            31:0] value_s14
 );
 
   // Group width codes shared with cit_fmcu

@@ -1,4 +1,4 @@
-// Bound assertions of cit_fmcu: shadow loading, op changes and fixed result latency.
+// Bound assertions of cit_fmcu: shadow loading, op changes, P code sums and fixed result latency.
 // The checker takes whole payloads and reads only some of their fields.
 /* verilator lint_off UNUSEDSIGNAL */
 module cit_fmcu_checker
@@ -66,8 +66,20 @@ module cit_fmcu_checker
     sas_fmcu_beat_valid && !sas_fmcu_beat.swap |-> op_known_q && (sas_fmcu_beat.side.op == op_q))
   else $error("op changed on a beat without a swap");
 
+  // P CODE SUMS
+  // Key group 0 of a row half holds at most 64 codes of 255 and key group 1 at most 32.
+  localparam logic [P_CODE_SUM_W-1:0] WIDE_SUM_MAX = P_CODE_SUM_W'(64 * 255);
+  localparam logic [P_CODE_SUM_W-1:0] NARROW_SUM_MAX = P_CODE_SUM_W'(32 * 255);
+
+  a_pv_sums_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sas_fmcu_load_valid && (sas_fmcu_load.op == OP_PV) |->
+    (sas_fmcu_load.sums[0] <= WIDE_SUM_MAX) && (sas_fmcu_load.sums[2] <= WIDE_SUM_MAX) &&
+    (sas_fmcu_load.sums[1] <= NARROW_SUM_MAX) && (sas_fmcu_load.sums[3] <= NARROW_SUM_MAX))
+  else $error("P code sum of a PV row above its key group's largest");
+
   // FIXED LATENCY
-  // The property is the twelve-cycle history itself, so its cost is accepted.
+  // The property is the fourteen-cycle history itself, so its cost is accepted.
   /* verilator lint_off TICKCOUNT */
   a_result_follows_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
