@@ -270,8 +270,10 @@ void rotate_head(const uint16_t* x, const uint8_t* valid, int d, int shift, uint
     }
     const int64_t significand = 128 + (x[l] & 0x7F);
     const int distance = top - exponent[l];
-    const int64_t magnitude = distance <= 7 ? significand << (7 - distance)
-                                            : significand >> (distance - 7);
+    // A shift of 64 or more is undefined in C++, so every lane 15 or more below the top is 0
+    const int64_t magnitude = distance >= 15  ? 0
+                              : distance <= 7 ? significand << (7 - distance)
+                                              : significand >> (distance - 7);
     a[l] = (x[l] & 0x8000u) ? -magnitude : magnitude;
   }
 
