@@ -643,7 +643,8 @@ bool measure(Bench& bench, size_t first, const char* name, bool queued_only) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Bench bench(argc, argv, 11);
+  const char* seed_text = std::getenv("KVQ_SEED");
+  Bench bench(argc, argv, seed_text ? uint32_t(std::strtoul(seed_text, nullptr, 10)) : 11u);
   bench.reset();
   std::printf("kvq unit test, read latency %d\n", KVQ_READ_LATENCY);
 
