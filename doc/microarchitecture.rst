@@ -606,9 +606,10 @@ The core's part is built as follows.
   leaves one cycle later than in the plain scheme, with ``c`` of both key
   groups in its word (``c`` of key group 1 is 0 at ``kw = 64``). PV of a
   row group starts from the P buffer's count of finished row groups (Query
-  halves), so the scheduler needs no latency figure for it. The P buffer word of a row half grows from
-  544 to 572 bits (512 bits of codes, two BF16 scales and two 14-bit sums),
-  which still fits the nine 64-bit macro columns of the present P buffer.
+  halves), so the scheduler needs no latency figure for it. The P buffer
+  word of a row half grows from 544 to 572 bits (512 bits of codes, two BF16
+  scales and two 14-bit sums), which still fits the nine 64-bit macro
+  columns of the present P buffer.
 * In ``cit_fmcu_dpu`` a PV operation takes ``c`` with the P row (beside
   ``sp``) and ``mid`` with the V lanes (beside ``sv``). Each group term gets
   a multiplier for ``u`` (14-bit by 8-bit significands, exact, no rounding)

@@ -429,7 +429,9 @@ module cit_pquant
   // CODE REGISTER
   logic [CHUNK_VALUES-1:0][7:0] quant_bytes_q3;
   logic [CHUNK_VALUES-1:0][7:0] quant_bytes_q4;
-  quant_side_t quant_side_q4;
+  logic quant_valid_q4;
+  chunk_info_t quant_info_q4;
+  bf16_t quant_scale_q4;
 
   always_comb begin
     for (int value = 0; value < CHUNK_VALUES; value++) begin
@@ -439,30 +441,28 @@ module cit_pquant
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quant_side_q4.valid <= 1'b0;
+      quant_valid_q4 <= 1'b0;
     end else begin
-      quant_side_q4.valid <= quant_side_q3.valid;
+      quant_valid_q4 <= quant_side_q3.valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quant_bytes_q4      <= '0;
-      quant_side_q4.info  <= '0;
-      quant_side_q4.scale <= '0;
-      quant_side_q4.zero  <= 1'b1;
+      quant_bytes_q4 <= '0;
+      quant_info_q4  <= '0;
+      quant_scale_q4 <= '0;
     end else if (quant_side_q3.valid) begin
-      quant_bytes_q4      <= quant_bytes_q3;
-      quant_side_q4.info  <= quant_side_q3.info;
-      quant_side_q4.scale <= quant_side_q3.scale;
-      quant_side_q4.zero  <= quant_side_q3.zero;
+      quant_bytes_q4 <= quant_bytes_q3;
+      quant_info_q4  <= quant_side_q3.info;
+      quant_scale_q4 <= quant_side_q3.scale;
     end
   end
 
   // CODE SUMS
-  // Key group 1 is chunks 2 and 3 of a row half at width 32; otherwise all four chunks are key
+  // Key group 1 is chunks 2 and 3 of a row half at width 32. Otherwise all four chunks are key
   // group 0.
-  localparam int unsigned CHUNK_SUM_W = 12;
+  localparam int unsigned CHUNK_SUM_W = 12;  // 16 codes of at most 255
 
   logic [CHUNK_SUM_W-1:0] chunk_sum_q4;
   logic [P_CODE_SUM_W-1:0] group_sum_q4;
@@ -477,14 +477,14 @@ module cit_pquant
     end
   end
 
-  assign group_start_q4 = (quant_side_q4.info.chunk == 2'd0) ||
-      (quant_side_q4.info.narrow && (quant_side_q4.info.chunk == 2'd2));
+  assign group_start_q4 = (quant_info_q4.chunk == 2'd0) ||
+      (quant_info_q4.narrow && (quant_info_q4.chunk == 2'd2));
   assign group_sum_q4 = (group_start_q4 ? '0 : running_sum_q) + P_CODE_SUM_W'(chunk_sum_q4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_sum_q <= '0;
-    end else if (quant_side_q4.valid) begin
+    end else if (quant_valid_q4) begin
       running_sum_q <= group_sum_q4;
     end
   end
@@ -492,8 +492,7 @@ module cit_pquant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_sum_q <= '0;
-    end else if (quant_side_q4.valid && quant_side_q4.info.narrow &&
-                 (quant_side_q4.info.chunk == 2'd1)) begin
+    end else if (quant_valid_q4 && quant_info_q4.narrow && (quant_info_q4.chunk == 2'd1)) begin
       first_sum_q <= group_sum_q4;
     end
   end
@@ -503,21 +502,21 @@ module cit_pquant
   bf16_t first_scale_q;
   logic row_done_q4;
 
-  assign row_done_q4 = quant_side_q4.valid && (quant_side_q4.info.chunk == 2'(CHUNKS - 1));
+  assign row_done_q4 = quant_valid_q4 && (quant_info_q4.chunk == 2'(CHUNKS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       partial_q <= '0;
-    end else if (quant_side_q4.valid && !row_done_q4) begin
-      partial_q[quant_side_q4.info.chunk] <= quant_bytes_q4;
+    end else if (quant_valid_q4 && !row_done_q4) begin
+      partial_q[quant_info_q4.chunk] <= quant_bytes_q4;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_scale_q <= '0;
-    end else if (quant_side_q4.valid && (quant_side_q4.info.chunk == 2'd0)) begin
-      first_scale_q <= quant_side_q4.scale;
+    end else if (quant_valid_q4 && (quant_info_q4.chunk == 2'd0)) begin
+      first_scale_q <= quant_scale_q4;
     end
   end
 
@@ -533,24 +532,23 @@ module cit_pquant
     if (!rst_n) begin
       pquant_sas_row <= '0;
     end else if (row_done_q4) begin
-      pquant_sas_row.tag       <= quant_side_q4.info.tag;
-      pquant_sas_row.row_group <= quant_side_q4.info.row_group;
-      pquant_sas_row.row       <= quant_side_q4.info.row;
-      pquant_sas_row.half      <= quant_side_q4.info.half;
-      pquant_sas_row.last      <= quant_side_q4.info.last;
+      pquant_sas_row.tag       <= quant_info_q4.tag;
+      pquant_sas_row.row_group <= quant_info_q4.row_group;
+      pquant_sas_row.row       <= quant_info_q4.row;
+      pquant_sas_row.half      <= quant_info_q4.half;
+      pquant_sas_row.last      <= quant_info_q4.last;
       pquant_sas_row.data      <= {quant_bytes_q4, partial_q};
       pquant_sas_row.scales[0] <= first_scale_q;
-      pquant_sas_row.scales[1] <= quant_side_q4.info.narrow ? quant_side_q4.scale : 16'h0000;
-      pquant_sas_row.sums[0]   <= quant_side_q4.info.narrow ? first_sum_q : group_sum_q4;
-      pquant_sas_row.sums[1]   <= quant_side_q4.info.narrow ? group_sum_q4 : '0;
+      pquant_sas_row.scales[1] <= quant_info_q4.narrow ? quant_scale_q4 : 16'h0000;
+      pquant_sas_row.sums[0]   <= quant_info_q4.narrow ? first_sum_q : group_sum_q4;
+      pquant_sas_row.sums[1]   <= quant_info_q4.narrow ? group_sum_q4 : '0;
     end
   end
 
-  // Queue occupancy and push_ready are checked by the bound checker, not used here. The codes
-  // already hold a zero scale in the stage after them.
+  // Queue occupancy and push_ready are checked by the bound checker, not used here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_status;
-  assign unused_status = scale_push_ready ^ (^scale_count) ^ quant_side_q4.zero;
+  assign unused_status = scale_push_ready ^ (^scale_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

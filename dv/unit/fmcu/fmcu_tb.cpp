@@ -107,7 +107,8 @@ void check_mid_zero(const int32_t* p, const uint16_t* p_scale, const int32_t* v,
     const uint16_t exponent = (v_mid[g] >> 7) & 0xFF;
     if (exponent == 245 || exponent == 246) ++cov.mid_large_terms;
     if (c == 0 && (v_mid[g] & 0x7FFF) != 0) ++cov.sum_zero_terms;
-    const uint32_t u = cit::fp_mul(cit::fp_i2f(static_cast<int32_t>(c)), cit::bf16_widen(p_scale[g]));
+    const uint32_t u =
+        cit::fp_mul(cit::fp_i2f(static_cast<int32_t>(c)), cit::bf16_widen(p_scale[g]));
     if (v_mid[g] != 0 || (u >> 31) != 0 || cit::fp_is_nonfinite(u)) continue;
     const uint32_t plain = cit::group_term(n, p_scale[g], v_scale[g]);
     const uint32_t with_mid = cit::group_term_mid(n, c, p_scale[g], v_scale[g], v_mid[g]);

@@ -2,24 +2,24 @@
 module fmcu_tb_top
   import cit_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   load_valid,
-    input  logic                   load_op,
-    input  logic [            2:0] load_dpu,
-    input  logic [         1023:0] load_data,
-    input  logic [           63:0] load_scales,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      load_valid,
+    input  logic                      load_op,
+    input  logic [               2:0] load_dpu,
+    input  logic [            1023:0] load_data,
+    input  logic [              63:0] load_scales,
     input  logic [4*P_CODE_SUM_W-1:0] load_sums,
-    input  logic                   beat_valid,
-    input  logic                   beat_swap,
-    input  logic                   beat_head_dim_128,
-    input  logic [         1023:0] beat_data,
-    input  logic [           63:0] beat_scales,
-    input  logic [           63:0] beat_mids,
-    input  logic [           53:0] beat_side,
-    output logic                   result_valid,
-    output logic [           53:0] result_side,
-    output logic [NUM_DPUS*64-1:0] result_value
+    input  logic                      beat_valid,
+    input  logic                      beat_swap,
+    input  logic                      beat_head_dim_128,
+    input  logic [            1023:0] beat_data,
+    input  logic [              63:0] beat_scales,
+    input  logic [              63:0] beat_mids,
+    input  logic [              53:0] beat_side,
+    output logic                      result_valid,
+    output logic [              53:0] result_side,
+    output logic [   NUM_DPUS*64-1:0] result_value
 );
 
   fmcu_load_t   load;

@@ -57,7 +57,9 @@ class Generator {
     switch (mode) {
       case 0: return 0;
       case 1: return cit::kFp32One;
-      case 2: return next(4) == 0 ? cit::kFp32One : (static_cast<uint32_t>(96 + next(31)) << 23) | next(1u << 23);
+      case 2:
+        if (next(4) == 0) return cit::kFp32One;
+        return (static_cast<uint32_t>(96 + next(31)) << 23) | next(1u << 23);
       case 3: return next(1u << 23);  // subnormal, reads as zero
       case 4: {
         const uint32_t pick = next(10);
@@ -130,7 +132,8 @@ int main(int argc, char** argv) {
   auto check_outputs = [&]() {
     if (!top->row_valid) return;
     if (expected.empty()) {
-      if (errors < 20) std::printf("cycle %llu: row without input\n", static_cast<unsigned long long>(cycle));
+      if (errors < 20)
+        std::printf("cycle %llu: row without input\n", static_cast<unsigned long long>(cycle));
       ++errors;
       return;
     }
