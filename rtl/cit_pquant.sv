@@ -545,10 +545,11 @@ module cit_pquant
     end
   end
 
-  // Queue occupancy and push_ready are checked by the bound checker, not used here.
+  // Queue occupancy and push_ready are checked by the bound checker, not used here. The group
+  // end of a chunk was used at the scale queue, so the code stage does not read it.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_status;
-  assign unused_status = scale_push_ready ^ (^scale_count);
+  assign unused_status = scale_push_ready ^ (^scale_count) ^ quant_info_q4.group_end;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
