@@ -364,19 +364,27 @@ checked against the RTL, and the other rows were not.
        it never sends its done, and the write order and the corner turn wait
        for it forever.
      - high
-     - Open. Not checked against the RTL. The abort tests and the
-       quantizer's drain streams pass, which drop only items with no read
-       issued.
-     - A quantizer test that drains a tag while its item reads, with a
-       second tag queued behind it.
+     - Refuted against the RTL. Only an item with no read issued is dropped
+       at the read sequencer. An item that has started reads to its end, the
+       write port consumes its writes without writing them, and the write
+       order advances with only its done suppressed.
+     - ``make test-kvq``, drain-while-reading stream: V, Q and K items
+       drained a quarter of the way or more through their reads, with another
+       tag queued behind, at read latencies 4, 5 and 6.
    * - X3
      - The landing snoop's count and lane maxima of a staging slot are not
        said to be cleared when a drained job's slot is granted again, so a
        half-landed slot could count the next job's beats early.
      - medium
-     - Open. Not checked against the RTL.
-     - An abort with a half-landed staging fetch, then a V item of the next
-       job in the same slot, bit-exact.
+     - Refuted against the RTL. The count and the V bounds of a staging slot
+       are cleared together when the quantizer takes the slot's decrement,
+       which it does whether it reads or drops the item, and a clear wins
+       over a beat in the same cycle. The slot is granted again only after
+       that. The checker asserts that a work item finds its slot cleared. This
+       relies on ``DROP_DELAY`` covering a late DMA beat (Known issues).
+     - ``make test-kvq``, half-landed abort stream: four aborts of a V tile at
+       half its beats, each followed by the next job's V item in the same
+       slot, bit-exact.
    * - X4
      - The quantizer's one-cycle ready drop after a contested grant can lock
        with a core reading banks in order into a three-cycle pattern, so the
@@ -409,6 +417,8 @@ checked against the RTL, and the other rows were not.
        each key-group RAM word takes two writes unless two steps are joined
        first.
      - low
-     - Open. The wording must be checked against the RTL.
+     - Right about the step, and no RAM takes two writes: the RTL holds the
+       first of two steps in a register and writes the key group's 8 fields
+       as one word. Quantizer, V scales now says so.
      - ``make test-kvq`` with group size 32 and lane maxima that differ per
        lane and key group.

@@ -138,7 +138,7 @@ its fetches.
   cores served and the serve, first and last flags of each core's halves.
   The group's query tiles, the KV tiles of the union box and the groups of a
   unit are stepped by one T-major box walk.
-* The residency stage (``cit_stmu_resid``) keeps 31 entries, one per KV slot.
+* The residency stage (``cit_stmu_resid``) keeps 30 entries, one per KV slot.
   A visit whose tile is resident (tag compare over the entries) goes on as a
   hit without a fetch. A miss takes a free entry, or else evicts the
   resident entry whose next use is latest. The next-use key of each entry is
@@ -154,7 +154,7 @@ its fetches.
   fetch.
 * At the end of a unit every resident entry retires. A retiring entry is
   released once all of its posts have been counted, and only then can a
-  miss reuse it, so the job never holds more than 31 KV slots.
+  miss reuse it, so the job never holds more than 30 KV slots.
 * The address pipeline (``cit_stmu_agen``, five stages) computes the tile
   start as ``t * plane stride + h * row stride + w * token stride`` with one
   stage for the products. It also gives the row-0 output address of both
@@ -200,14 +200,14 @@ How far fetches run ahead of the cores is bounded by the KV slots and the
 staging slots more than by the post stage's queue of four issued fetches. A fetch takes two staging slots and the
 quantizer frees them as it reads, so at most two fetches are landing or
 queued at the quantizer. The KV slots set the tighter bound. A group's union
-box is larger than the 31 KV slots on the target shape (70 tiles for the
+box is larger than the 30 KV slots on the target shape (70 tiles for the
 1x4x2 group), so optimal replacement keeps evicting tiles of the current
 group, and the tile whose next use is latest is mostly one that was posted a
 few visits earlier. The miss then waits until every core has copied that
 tile, and the fetch only starts after that.
 
-We measured this with the timed case of the tile manager's unit testbench,
-in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
+We measured this, before the KV slots went from 31 to 30, with the timed
+case of the tile manager's unit testbench, in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
 plus one beat per cycle, and each core 1,024 cycles per query half served,
 with two local K and V buffers. On the 16x32x32 target grid (one head) the
 residency stage waits for a victim in about 90% of the cycles, with a queue
@@ -268,15 +268,18 @@ word per cycle at any read latency from 4 to 6.
 V scales
 ~~~~~~~~
 
-V scales come from the per-lane maxima gathered from the landing stream.
-A V item starts its scales in the preparation stage once its tile has landed
+V scales and middles come from the per-lane bounds gathered from the landing
+stream (V middles in the quantizer). A V item starts its scales in the preparation stage once its tile has landed
 and a scale store is free, normally while the item ahead of it is reading.
 Four scale pipelines take four lanes per step. Key group 0 of all eight
 blocks goes first (32 steps), then key group 1 (32 steps, left out when
 ``kw = 64``). A finished step fills a quarter of an inverse entry (the 16
-lanes of one block and key group) and half of a scale word. The two key
-groups of a scale word are kept in separate RAMs and joined when the word is
-read, so no RAM needs a write mask.
+lanes of one block and key group) and a quarter of a scale word (4 of its
+16 fields). The first of two steps is held in a register, and the second
+completes the 8 fields of its key group, which are written to that key
+group's RAM as one word. The two key groups of a scale word are kept in
+separate RAMs and joined when the word is read, so no RAM needs a write mask.
+The middle words are stored the same way.
 
 We keep two scale stores, so one item can prepare while the other is
 quantized. A store is held from the start of its item's scales until the

@@ -151,7 +151,7 @@ computed by the reference model:
 2. Replay the list through a cache of ``C`` tiles with optimal replacement:
    on a miss with a full cache, evict the resident tile whose next visit is
    latest (or that is never visited again). ``C`` is the number of KV slots
-   of the global buffer (``NUM_KV_SLOTS``, 31).
+   of the global buffer (``NUM_KV_SLOTS``, 30).
 3. The member's bytes are the sum over misses of the tile's valid tokens
    times ``2 * d`` bytes for K and again for V, plus every query tile's valid
    tokens times ``2 * d`` bytes once, multiplied by the number of heads.
@@ -194,7 +194,7 @@ visits them. The victim is released only once its last post has been
 read, so a core never loses a tile it still has to read, and a slot whose
 tile is still landing is never a victim.
 
-The minimum of the byte target assumes that all 31 KV slots hold kept tiles.
+The minimum of the byte target assumes that all 30 KV slots hold kept tiles.
 A pipelined tile manager always has some slots holding a tile that is
 landing or being read, so its byte count stays somewhat above that minimum
 even with ideal replacement. We keep the stricter figure as the reference.
