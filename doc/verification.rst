@@ -266,9 +266,10 @@ simulation, and runs every test above except ``long_query``, ``long_key``,
 ``perf`` and ``perf_window``, which ``make perf`` runs outside CI, and
 ``options_invalid``. ``make test-top-minimal`` runs smoke, shapes_d64,
 corners, errors, threshold, multipass, options_invalid, registers,
-descriptor_fields and address_range on the build with every option removed,
-where the model has no zero detector and address_range leaves out its
-windowed job.
+descriptor_fields, address_range and the six rotation and V middle tests
+(rotation_outliers to rotation_zero) on the build with every option removed,
+where the model has no zero detector and address_range and vmid_partial leave
+out their windowed jobs.
 
 Requirements against the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
