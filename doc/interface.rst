@@ -96,7 +96,7 @@ register                 offset        access reset        fields
 ``COMP_BASE_HI``         0x028         RW     0            completion area base [39:32] in [7:0]
 ``IRQ_STATUS``           0x030         W1C    0            [0] record written, [1] ring halted, [2] invalid descriptor, [3] job bus error
 ``IRQ_ENABLE``           0x034         RW     0            [3:0] enable per ``IRQ_STATUS`` bit
-``ERR_STATUS``           0x038         W1C    0            [0] descriptor fetch error, [1] completion write error, [2] invalid descriptor, [3] job data bus error, [4] non-finite input
+``ERR_STATUS``           0x038         W1C    0            [0] descriptor fetch error, [1] completion write error, [2] invalid descriptor, [3] job data bus error, [4] non-finite input or rotation overflow
 ``ZERO_THRESHOLD``       0x03C         RW     0x3B000000   FP32 zero-detector threshold; reads 0 and ignores writes in a build without skipping
 ``FAILED_RECORD``        0x040         RO/W1C 0            latest failed record: [0] valid (W1C), [15:8] status, [16] non-finite, [31:20] ring index
 ``FAILED_JOB_ID``        0x044         RO     0            job id of that record
@@ -311,13 +311,15 @@ word   bits      field
 ====== ========= =========================================================
 0      [31:0]    job id
 1      [7:0]     status: 0 OK, 1 invalid descriptor, 2 bus error, 3 aborted
-1      [8]       non-finite input seen
+1      [8]       non-finite input seen, or a rotation overflow
 1      [31]      done, always 1
 2      [11:0]    ring index
 3..7             0
 ====== ========= =========================================================
 
-A job with both a bus error and non-finite input has status 2 and bit 8 set.
+Bit 8 is set by a non-finite Q, K or V element and by a Q or K row whose
+rotation overflows BF16 (Numerics, Rotation of Q and K), which only finite
+lanes above about 2^124 reach. A job with both a bus error and non-finite input has status 2 and bit 8 set.
 An invalid descriptor has status 1 and bit 8 clear. An aborted job has status
 3, whatever errors it met, and bit 8 as seen up to the abort. A descriptor
 that is aborted before it is started has status 3 even if it is invalid.

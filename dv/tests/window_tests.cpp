@@ -289,7 +289,7 @@ void test_window_mixed(Harness& h) {
   finish_window(h, 30'000'000);
 }
 
-// A window that covers the whole grid of 32 tiles, one more than the KV slots
+// A window that covers the whole grid of 32 tiles, two more than the KV slots
 void test_window_whole(Harness& h) {
   start(h);
   window_setup(h);
