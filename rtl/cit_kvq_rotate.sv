@@ -142,23 +142,19 @@ module cit_kvq_rotate
   logic [AT_OUT:0] side_valid_q;
   rotate_side_t [AT_OUT:0] side_q;
   gbuf_word_t leave_data_q;
+  logic [7:0] leave_head_exponent;
   rotate_side_t leave_side;
 
-  assign leave_side = '{
-          meta: row_meta_q[leave_beat],
-          exponent:
-          leave_split
-          ?
-          leave_exponent[leave_beat[2]]
-          :
-          exponent_max
-          (
-              leave_exponent[0], leave_exponent[1]
-          ),
-          rotate: leave_rotate,
-          split: leave_split,
-          shift_4: leave_shift_4
-      };
+  assign leave_head_exponent = leave_split ? leave_exponent[leave_beat[2]] :
+      exponent_max(leave_exponent[0], leave_exponent[1]);
+
+  always_comb begin
+    leave_side.meta     = row_meta_q[leave_beat];
+    leave_side.exponent = leave_head_exponent;
+    leave_side.rotate   = leave_rotate;
+    leave_side.split    = leave_split;
+    leave_side.shift_4  = leave_shift_4;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
