@@ -115,6 +115,16 @@ void StreamMonitor::on_work(int tag, int kind, bool d128, int stage_slot, unsign
                             uint64_t row_valid, unsigned half_valid, int dest_slot, bool dest_upper) {
   (void)d128;
   check_drain(tag, "quantizer work", work_clean_);
+
+  // A drain can drop a work item before its read is issued or before all of its beats land. The
+  // staging slot is granted again only after that drain has settled, so such an item is retired here.
+  auto& waiting = works_[stage_slot];
+  while (!waiting.empty() && waiting.front().drained && waiting.front().matched < waiting.front().stage_beats) {
+    waiting.pop_front();
+  }
+  auto& landing = quant_by_stage_[stage_slot];
+  while (!landing.empty() && quant_items[landing.front()].drained) landing.pop_front();
+
   PendingWork work{};
   work.tag = tag;
   work.kind = kind;
@@ -133,6 +143,9 @@ void StreamMonitor::on_work(int tag, int kind, bool d128, int stage_slot, unsign
   item.stage_beats = stage_beats;
   item.accept_cycle = cycle();
   item.dest_slot = dest_slot;
+  item.tag = tag;
+  item.stage_slot = stage_slot;
+  if (by_tag_[tag & 3] && by_tag_[tag & 3]->job) item.job_sequence = by_tag_[tag & 3]->job->sequence;
   if (stage_beats == 0) item.ready_cycle = cycle();
   quant_items.push_back(item);
   if (stage_beats) quant_by_stage_[stage_slot].push_back(quant_items.size() - 1);
@@ -249,12 +262,17 @@ void StreamMonitor::on_land(unsigned address) {
 }
 
 void StreamMonitor::on_done(int kind, int dest_slot) {
-  while (quant_open_ < quant_items.size() && quant_items[quant_open_].done_cycle != UINT64_MAX) ++quant_open_;
-  for (size_t index = quant_open_; index < quant_items.size(); ++index) {
-    QuantItem& item = quant_items[index];
-    if (item.done_cycle == UINT64_MAX && item.kind == kind && item.dest_slot == dest_slot) {
-      item.done_cycle = cycle();
-      return;
+  auto open = [](const QuantItem& item) { return item.done_cycle == UINT64_MAX && !item.drained; };
+  while (quant_open_ < quant_items.size() && !open(quant_items[quant_open_])) ++quant_open_;
+  // Items of a drained tag send no done, and their destination slot can be granted again, so a done
+  // goes to a live item first and to a drained one only when it raced the drain
+  for (bool drained : {false, true}) {
+    for (size_t index = drained ? 0 : quant_open_; index < quant_items.size(); ++index) {
+      QuantItem& item = quant_items[index];
+      if (item.done_cycle == UINT64_MAX && item.drained == drained && item.kind == kind && item.dest_slot == dest_slot) {
+        item.done_cycle = cycle();
+        return;
+      }
     }
   }
   error(nullptr, "quantizer done without a matching work item");
@@ -366,7 +384,16 @@ void StreamMonitor::on_post(int core, int kind, int tag, int slot, int gen, bool
 void StreamMonitor::on_drain(unsigned tags) {
   for (unsigned tag = 0; tag < 4; ++tag) {
     if ((tags >> tag) & 1) {
-      if (drain_since_[tag] == UINT64_MAX) drain_since_[tag] = cycle();
+      if (drain_since_[tag] == UINT64_MAX) {
+        drain_since_[tag] = cycle();
+        for (auto& [slot, works] : works_) {
+          for (PendingWork& work : works) work.drained |= work.tag == static_cast<int>(tag);
+        }
+        for (size_t index = quant_open_; index < quant_items.size(); ++index) {
+          QuantItem& item = quant_items[index];
+          item.drained |= item.tag == static_cast<int>(tag) && item.done_cycle == UINT64_MAX;
+        }
+      }
       drained_tags_seen |= 1u << tag;
     } else {
       drain_since_[tag] = UINT64_MAX;
@@ -383,8 +410,8 @@ void StreamMonitor::on_offers(bool read_clean, bool work_clean, unsigned post_cl
 void StreamMonitor::check_drain(int tag, const char* what, bool offered_before_drain) {
   const uint64_t since = drain_since_[tag & 3];
   if (since != UINT64_MAX && cycle() > since && !offered_before_drain) {
-    error(by_tag_[tag & 3].get(), std::string(what) + " of tag " + std::to_string(tag) +
-                                      " issued while the tag is drained");
+    error(by_tag_[tag & 3].get(), std::string(what) + " of tag " + std::to_string(tag) + " issued " +
+                                      std::to_string(cycle() - since) + " cycles into the tag's drain");
   }
 }
 

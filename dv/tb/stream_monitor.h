@@ -43,6 +43,10 @@ struct QuantItem {
   uint64_t done_cycle = UINT64_MAX;
   unsigned landed = 0;
   int dest_slot = 0;
+  int tag = 0;
+  int stage_slot = -1;
+  uint64_t job_sequence = UINT64_MAX;  // job bound to the tag, if any
+  bool drained = false;                // its tag was drained before its done
 };
 
 void set_stream_monitor(class StreamMonitor* monitor);
@@ -112,6 +116,7 @@ class StreamMonitor {
     bool dest_upper;
     std::shared_ptr<Bound> bound;
     Content content;
+    bool drained = false;  // its tag was drained before all of its reads arrived
   };
   struct PendingRead {
     int tag;
