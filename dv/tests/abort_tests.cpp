@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <array>
+#include <iterator>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -375,6 +377,227 @@ void test_abort_edges(Harness& h) {
   h.check_counters();
 }
 
+// QUANTIZER ITEMS
+// The quantizer's work and done streams carry no job, so items are told apart by the job that
+// held their tag when the work was taken.
+constexpr int kItemK = 1;
+constexpr int kItemV = 2;
+constexpr uint64_t kHangCycles = 50'000;
+
+// Index in the monitor's list of the n-th item of one kind taken for a job, or -1
+long find_item(const Harness& h, const Job& job, int kind, unsigned n) {
+  const auto& items = h.stream_monitor.quant_items;
+  for (size_t index = 0; index < items.size(); ++index) {
+    if (items[index].job_sequence != job.sequence || items[index].kind != kind) continue;
+    if (n-- == 0) return static_cast<long>(index);
+  }
+  return -1;
+}
+
+std::string item_state(const QuantItem& item, uint64_t at) {
+  char text[96];
+  if (item.done_cycle <= at) {
+    std::snprintf(text, sizeof text, "done %llu cycles before", static_cast<unsigned long long>(at - item.done_cycle));
+  } else if (item.ready_cycle <= at) {
+    std::snprintf(text, sizeof text, "landed %llu cycles before, no done",
+                  static_cast<unsigned long long>(at - item.ready_cycle));
+  } else {
+    std::snprintf(text, sizeof text, "%u of %u beats landed", item.landed, item.stage_beats);
+  }
+  return text;
+}
+
+// Some item of the job has landed in full and has not sent its done, so the quantizer holds it
+bool quantizing(const Harness& h, const Job& job, uint64_t at) {
+  for (const QuantItem& item : h.stream_monitor.quant_items) {
+    if (item.job_sequence == job.sequence && item.ready_cycle <= at && item.done_cycle > at) return true;
+  }
+  return false;
+}
+
+// Aborts swept over the cycles in which one KV tile of a running job is quantized, from its K
+// item's last landed beat to its V item's done, with a job queued behind it and another after that.
+// The window of each tile comes from a run of the same shape without an abort, so the sweep follows
+// the quantizer's latency wherever it moves.
+void test_abort_quantizing(Harness& h) {
+  start(h);
+  h.watchdog_idle_cycles = kHangCycles;
+  h.axi.config.read_latency = 120;
+  std::vector<Job*> jobs;
+  const Shape targets[] = {{1, 128, 64, 128, 320}, {2, 64, 32, 128, 320}};
+  const Shape behind[] = {{1, 128, 64, 128, 128}, {1, 64, 32, 128, 128}, {3, 64, 64, 64, 64}};
+  const Shape after[] = {{1, 64, 32, 64, 128}, {1, 128, 128, 64, 64}};
+  constexpr unsigned kSteps = 6;
+  unsigned step_count = 0;
+
+  for (const Shape& shape : targets) {
+    Job& reference = submit_abortable(h, shape, "reference for the sweep");
+    jobs.push_back(&reference);
+    finish_jobs(h, 2'000'000);
+    uint64_t window[4] = {0, 0, 0, 0};
+    for (unsigned tile = 1; tile < 4; ++tile) {
+      const long k = find_item(h, reference, kItemK, tile);
+      const long v = find_item(h, reference, kItemV, tile);
+      if (k < 0 || v < 0 || h.stream_monitor.quant_items[v].done_cycle == UINT64_MAX) {
+        h.fail("reference job has no K and V items of tile " + std::to_string(tile));
+        return;
+      }
+      window[tile] = h.stream_monitor.quant_items[v].done_cycle - h.stream_monitor.quant_items[k].ready_cycle;
+      std::printf("  tile %u: %llu cycles from the K item landed to the V item's done\n", tile,
+                  static_cast<unsigned long long>(window[tile]));
+    }
+
+    unsigned held = 0;
+    for (unsigned step = 0; step < kSteps; ++step, ++step_count) {
+      const unsigned tile = 1 + step % 3;
+      const uint64_t offset = window[tile] * step / (kSteps - 1) + h.random() % 32;
+      Job& target = submit_abortable(h, shape, "to be aborted while a KV tile quantizes");
+      jobs.push_back(&target);
+      jobs.push_back(&submit_abortable(h, behind[step_count % 3], "queued behind"));
+      jobs.push_back(&submit_abortable(h, after[step_count % 2], "after it"));
+      long k = -1;
+      auto landed = [&] {
+        k = find_item(h, target, kItemK, tile);
+        return (k >= 0 && h.stream_monitor.quant_items[k].ready_cycle != UINT64_MAX) || target.done;
+      };
+      if (!h.wait_for(landed, 2'000'000) || target.done) {
+        h.fail("the K item of tile " + std::to_string(tile) + " never landed before the job ended");
+        finish_jobs(h, 2'000'000);
+        continue;
+      }
+      const uint64_t anchor = h.stream_monitor.quant_items[k].ready_cycle;
+      h.wait_for([&] { return h.cycle() >= anchor + offset; }, offset + 1);
+      abort_job(h, target);
+
+      // State once the abort has its write response
+      const uint64_t now = h.cycle();
+      const long v = find_item(h, target, kItemV, tile);
+      std::printf("  tile %u, %llu cycles after its K item landed: K %s, V %s\n", tile,
+                  static_cast<unsigned long long>(now - anchor), item_state(h.stream_monitor.quant_items[k], now).c_str(),
+                  v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
+      held += quantizing(h, target, now);
+      finish_jobs(h, 2'000'000);
+    }
+    std::printf("  %u of %u aborts found an item of the job landed and without its done\n", held, kSteps);
+    if (held == 0) h.fail("no abort of " + describe(shape) + " met an item in the quantizer");
+  }
+  run_next_jobs(h, jobs);
+  check_jobs(h, jobs);
+  expect_clean_errors(h, 0);
+  h.check_counters();
+}
+
+// Aborts while K or V staging fetches are partly landed, each with a job queued behind whose items
+// take the staging slots once the drain has released them. Read data is held at the memory over most
+// of the aborts, so the slots stay partly filled through the drain. The aborted jobs' V is large, so
+// a lane maximum kept from them would change the next V scales of that slot. Which item takes a slot
+// first is the tile manager's choice, so rounds go on until a V item has taken a slot that a V item
+// left partly landed at least twice, within ten rounds.
+void test_abort_half_landed(Harness& h) {
+  start(h);
+  h.watchdog_idle_cycles = kHangCycles;
+  h.axi.config.read_latency = 150;
+  std::vector<Job*> jobs;
+  struct Round {
+    int kind;
+    unsigned eighths;  // landed part of the item, 0 for one beat and 8 for all but one
+    bool hold;
+  };
+  const Round rounds[] = {{kItemV, 0, true}, {kItemV, 2, true}, {kItemV, 4, true}, {kItemV, 8, true},
+                          {kItemK, 4, true}, {kItemV, 0, false}, {kItemV, 6, true}, {kItemV, 1, true},
+                          {kItemK, 0, true}, {kItemV, 4, false}};
+  const Shape targets[] = {{1, 128, 64, 128, 512}, {2, 64, 32, 128, 512}, {1, 128, 32, 64, 512}};
+  const Shape nexts[] = {{1, 128, 32, 64, 256}, {2, 64, 64, 128, 256}, {1, 128, 128, 192, 256}, {1, 64, 32, 64, 192}};
+  const unsigned read_rate = h.axi.config.read_bytes_per_cycle;
+  constexpr unsigned kWanted = 2;
+  unsigned v_after_v = 0, rounds_run = 0;
+
+  for (unsigned round = 0; round < std::size(rounds) && (v_after_v < kWanted || round < 4); ++round, ++rounds_run) {
+    const Round& r = rounds[round];
+    const Shape& shape = targets[round % 3];
+    Tensors tensors = make_tensors(h, shape);
+    const TensorLayout& l = tensors.layout;
+    h.fill_gaussian(l.v, shape.heads, shape.key_length, shape.head_dim, l.token_stride, l.kv_head_stride, 300.0, 40.0);
+    Descriptor descriptor = descriptor_of(h, tensors);
+    h.fill_output(descriptor, kOutputFill);
+    std::printf("  submit %s with large V, to be aborted with a %s item partly landed\n", describe(shape).c_str(),
+                r.kind == kItemV ? "V" : "K");
+    Job& target = h.submit(descriptor);
+    jobs.push_back(&target);
+    Job& next = submit_abortable(h, nexts[round % 4], "queued behind");
+    jobs.push_back(&next);
+
+    // An item of tile 1 or later, so the staging slots have been used before
+    long item = -1;
+    auto partly_landed = [&] {
+      for (unsigned n = 1; n < 8; ++n) {
+        const long index = find_item(h, target, r.kind, n);
+        if (index < 0) break;
+        const QuantItem& q = h.stream_monitor.quant_items[index];
+        const unsigned want = r.eighths == 0 ? 1 : r.eighths == 8 ? q.stage_beats - 1 : q.stage_beats * r.eighths / 8;
+        if (q.landed >= want && q.landed < q.stage_beats) {
+          item = index;
+          return true;
+        }
+      }
+      return target.done;
+    };
+    if (!h.wait_for(partly_landed, 2'000'000) || item < 0) {
+      h.fail("round " + std::to_string(round) + ": no item of the job was seen partly landed");
+      finish_jobs(h, 2'000'000);
+      continue;
+    }
+    if (r.hold) {
+      h.axi.config.read_bytes_per_cycle = 0;
+      h.run(64);
+    }
+    abort_job(h, target);
+
+    // Every item of the job that is partly landed at the abort leaves its staging slot so
+    struct Partial {
+      int slot;
+      int kind;
+    };
+    std::vector<Partial> partials;
+    const size_t first_after = h.stream_monitor.quant_items.size();
+    for (const QuantItem& q : h.stream_monitor.quant_items) {
+      if (q.job_sequence != target.sequence || q.landed == 0 || q.landed >= q.stage_beats) continue;
+      std::printf("  %c item in staging slot %d: %u of %u beats landed at the abort\n", "QKV"[q.kind & 3], q.stage_slot,
+                  q.landed, q.stage_beats);
+      partials.push_back({q.stage_slot, q.kind});
+    }
+    if (r.hold) {
+      h.run(300);
+      h.axi.config.read_bytes_per_cycle = read_rate;
+    }
+    finish_jobs(h, 2'000'000);
+
+    // The item that took each such slot first
+    for (const Partial& partial : partials) {
+      const auto& items = h.stream_monitor.quant_items;
+      size_t index = first_after;
+      while (index < items.size() && items[index].stage_slot != partial.slot) ++index;
+      if (index == items.size()) {
+        std::printf("  staging slot %d not used again in the round\n", partial.slot);
+        continue;
+      }
+      const QuantItem& q = items[index];
+      std::printf("  staging slot %d, left by a %c item, taken next by a %c item of %s\n", partial.slot,
+                  "QKV"[partial.kind & 3], "QKV"[q.kind & 3], q.job_sequence == next.sequence ? "the job behind" : "another job");
+      v_after_v += partial.kind == kItemV && q.kind == kItemV;
+    }
+  }
+  std::printf("  %u rounds, %u staging slots left partly landed by a V item and taken next by a V item\n", rounds_run,
+              v_after_v);
+  if (v_after_v == 0) h.fail("no V item took a staging slot that a V item of an aborted job left partly landed");
+  jobs.push_back(&submit_abortable(h, {1, 64, 32, 128, 128}, "after the last round"));
+  finish_jobs(h, 2'000'000);
+  run_next_jobs(h, jobs);
+  check_jobs(h, jobs);
+  expect_clean_errors(h, 0);
+  h.check_counters();
+}
+
 }  // namespace
 
 void add_abort_tests(TestMap& tests) {
@@ -386,6 +609,8 @@ void add_abort_tests(TestMap& tests) {
   tests["abort_reset"] = test_abort_reset;
   tests["abort_window"] = test_abort_window;
   tests["abort_edges"] = test_abort_edges;
+  tests["abort_quantizing"] = test_abort_quantizing;
+  tests["abort_half_landed"] = test_abort_half_landed;
 }
 
 }  // namespace cit
