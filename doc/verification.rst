@@ -238,13 +238,16 @@ abort_edges       abort of an invalid descriptor after its start, two      statu
                   aborts of one queued job, an abort of the tail index,    cleared
                   then eight jobs that wrap the ring
 abort_quantizing  six aborts per shape (d = 128 and d = 64, Lk = 320),     abort of an item landed, being read or in
-                  swept from the landing of tile 1, 2 or 3's K item to its the corner turn, items of later tags behind
-                  V item's done as timed in a run without an abort, each   it, hang caught by a 50,000-cycle watchdog,
-                  with a job queued behind and one after it (both builds)  next jobs bit-exact
-abort_half_landed six aborts with a K or V staging fetch landed from one   landing count and V lane maxima of a
-                  beat to all but one, read data held at the memory over   staging slot granted again after a drain,
-                  five of them, V of the aborted jobs with sigma 300, then next jobs bit-exact
-                  a job whose V items land in the same slots (both builds)
+                  swept from the landing of the K item of tile 1, 2 or 3   the corner turn, items of later tags behind
+                  to the done of its V item as timed in a run without an   it, hang caught by a 50,000-cycle watchdog,
+                  abort, each with a job queued behind and one after it    next jobs bit-exact
+                  (both builds)
+abort_half_landed aborts with a K or V staging fetch landed from one beat  landing count and V lane maxima of a
+                  to all but one, read data held at the memory over most,  staging slot granted again after a drain,
+                  V of the aborted jobs with sigma 300 and a job queued    next jobs bit-exact
+                  behind each, for 4 to 10 rounds until a V item has
+                  twice taken a slot that an aborted V item left partly
+                  landed (both builds)
 long_query        Lq = 32,768 against Lk = 100                             256 query blocks
 long_key          Lk = 32,768 against one query block                      512 tiles in one block
 perf              d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1
