@@ -248,6 +248,10 @@ abort_half_landed aborts with a K or V staging fetch landed from one beat  landi
                   behind each, for 4 to 10 rounds until a V item has
                   twice taken a slot that an aborted V item left partly
                   landed (both builds)
+abort_landing     ten aborts of a d = 128 job with Lk = 768, swept from    abort while a staging fetch lands and while
+                  the work of the K item of tile 1, 2 or 3 to the done of  its items are read, next jobs bit-exact
+                  its V item as timed in a run without an abort, each with
+                  a job queued behind and one after it (both builds)
 long_query        Lq = 32,768 against Lk = 100                             256 query blocks
 long_key          Lk = 32,768 against one query block                      512 tiles in one block
 perf              d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1

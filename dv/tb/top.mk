@@ -31,7 +31,7 @@ TOP_DENSE_TESTS := smoke shapes_d128 shapes_d64 corners cross_inf overflow multi
 TOP_FEATURE_TESTS := window_tiles window_244 window_edges window_d64 window_mixed window_whole \
 	int8_output int8_window \
 	abort_inflight abort_queue abort_start abort_race abort_fence abort_reset abort_window abort_edges \
-	abort_quantizing abort_half_landed
+	abort_quantizing abort_half_landed abort_landing
 TOP_CI_TESTS ?= $(TOP_DENSE_TESTS) $(TOP_FEATURE_TESTS)
 
 # Tests listed in the README's Known issues. They run in CI and their result is printed, but
@@ -94,7 +94,7 @@ $(PERF_SIM): $(TOP_DEPS)
 TOP_MINIMAL_SIM := $(TOP_BUILD)/obj_minimal/Vcit_top
 TOP_MINIMAL_FLISTS ?= -f $(TOP_ROOT)/rtl/cit_minimal.f -f $(TOP_ROOT)/rtl/checkers.f $(TOP_MONITOR)
 TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options_invalid registers descriptor_fields address_range \
-	abort_quantizing abort_half_landed
+	abort_quantizing abort_half_landed abort_landing
 
 $(TOP_MINIMAL_SIM): $(TOP_DEPS)
 	$(call top_verilate,$(TOP_BUILD)/obj_minimal,$(TOP_MINIMAL_FLISTS),-DCIT_HAS_STA=0 -DCIT_HAS_SKIP=0 -DCIT_HAS_INT8OUT=0)

@@ -506,7 +506,7 @@ void test_abort_half_landed(Harness& h) {
   const Round rounds[] = {{kItemV, 0, true}, {kItemV, 2, true}, {kItemV, 4, true}, {kItemV, 8, true},
                           {kItemK, 4, true}, {kItemV, 0, false}, {kItemV, 6, true}, {kItemV, 1, true},
                           {kItemK, 0, true}, {kItemV, 4, false}};
-  const Shape targets[] = {{1, 128, 64, 128, 512}, {2, 64, 32, 128, 512}, {1, 128, 32, 64, 512}};
+  const Shape targets[] = {{1, 128, 64, 128, 192}, {2, 64, 32, 128, 192}, {1, 128, 32, 64, 192}};
   const Shape nexts[] = {{1, 128, 32, 64, 256}, {2, 64, 64, 128, 256}, {1, 128, 128, 192, 256}, {1, 64, 32, 64, 192}};
   const unsigned read_rate = h.axi.config.read_bytes_per_cycle;
   constexpr unsigned kWanted = 2;
@@ -527,18 +527,18 @@ void test_abort_half_landed(Harness& h) {
     Job& next = submit_abortable(h, nexts[round % 4], "queued behind");
     jobs.push_back(&next);
 
-    // An item of tile 1 or later, so the staging slots have been used before
+    // Tile 1, or in every other round the last tile, whose abort finds the Q items of the job behind
+    // already queued, so that K and V items are the first to take the slots the drain releases
+    const unsigned tile = round % 2 ? 1 : (shape.key_length + 63) / 64 - 1;
     long item = -1;
     auto partly_landed = [&] {
-      for (unsigned n = 1; n < 8; ++n) {
-        const long index = find_item(h, target, r.kind, n);
-        if (index < 0) break;
-        const QuantItem& q = h.stream_monitor.quant_items[index];
-        const unsigned want = r.eighths == 0 ? 1 : r.eighths == 8 ? q.stage_beats - 1 : q.stage_beats * r.eighths / 8;
-        if (q.landed >= want && q.landed < q.stage_beats) {
-          item = index;
-          return true;
-        }
+      const long index = find_item(h, target, r.kind, tile);
+      if (index < 0) return target.done;
+      const QuantItem& q = h.stream_monitor.quant_items[index];
+      const unsigned want = r.eighths == 0 ? 1 : r.eighths == 8 ? q.stage_beats - 1 : q.stage_beats * r.eighths / 8;
+      if (q.landed >= want && q.landed < q.stage_beats) {
+        item = index;
+        return true;
       }
       return target.done;
     };
@@ -598,6 +598,64 @@ void test_abort_half_landed(Harness& h) {
   h.check_counters();
 }
 
+// Aborts swept over a KV tile from its K item's work to its V item's done, landing included, on a
+// longer job, ten steps timed from a run without an abort
+void test_abort_landing(Harness& h) {
+  start(h);
+  h.watchdog_idle_cycles = kHangCycles;
+  h.axi.config.read_latency = 120;
+  std::vector<Job*> jobs;
+  const Shape shape{1, 128, 64, 128, 768};
+  const Shape behind[] = {{1, 128, 64, 128, 256}, {1, 64, 32, 192, 192}, {3, 64, 64, 128, 128}};
+  const Shape after[] = {{1, 64, 32, 128, 192}, {1, 128, 128, 128, 128}};
+  constexpr unsigned kSteps = 10;
+
+  Job& reference = submit_abortable(h, shape, "reference for the sweep");
+  jobs.push_back(&reference);
+  finish_jobs(h, 2'000'000);
+  uint64_t window[4] = {0, 0, 0, 0};
+  for (unsigned tile = 1; tile < 4; ++tile) {
+    const long k = find_item(h, reference, kItemK, tile);
+    const long v = find_item(h, reference, kItemV, tile);
+    if (k < 0 || v < 0 || h.stream_monitor.quant_items[v].done_cycle == UINT64_MAX) {
+      h.fail("reference job has no K and V items of tile " + std::to_string(tile));
+      return;
+    }
+    window[tile] = h.stream_monitor.quant_items[v].done_cycle - h.stream_monitor.quant_items[k].accept_cycle;
+    std::printf("  tile %u: K and V items from work to done in %llu cycles\n", tile,
+                static_cast<unsigned long long>(window[tile]));
+  }
+
+  for (unsigned step = 0; step < kSteps; ++step) {
+    const unsigned tile = 1 + step % 3;
+    const uint64_t offset = window[tile] * step / (kSteps - 1);
+    Job& target = submit_abortable(h, shape, "to be aborted while a KV tile lands or quantizes");
+    jobs.push_back(&target);
+    jobs.push_back(&submit_abortable(h, behind[step % 3], "queued behind"));
+    jobs.push_back(&submit_abortable(h, after[step % 2], "after it"));
+    long k = -1;
+    if (!h.wait_for([&] { return (k = find_item(h, target, kItemK, tile)) >= 0 || target.done; }, 2'000'000) || k < 0) {
+      h.fail("the K item of tile " + std::to_string(tile) + " never reached the quantizer");
+      finish_jobs(h, 2'000'000);
+      continue;
+    }
+    const uint64_t anchor = h.stream_monitor.quant_items[k].accept_cycle;
+    h.wait_for([&] { return h.cycle() >= anchor + offset; }, offset + 1);
+    abort_job(h, target);
+
+    const uint64_t now = h.cycle();
+    const long v = find_item(h, target, kItemV, tile);
+    std::printf("  tile %u, %llu cycles after its K work: K %s, V %s\n", tile,
+                static_cast<unsigned long long>(now - anchor), item_state(h.stream_monitor.quant_items[k], now).c_str(),
+                v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
+    finish_jobs(h, 2'000'000);
+  }
+  run_next_jobs(h, jobs);
+  check_jobs(h, jobs);
+  expect_clean_errors(h, 0);
+  h.check_counters();
+}
+
 }  // namespace
 
 void add_abort_tests(TestMap& tests) {
@@ -611,6 +669,7 @@ void add_abort_tests(TestMap& tests) {
   tests["abort_edges"] = test_abort_edges;
   tests["abort_quantizing"] = test_abort_quantizing;
   tests["abort_half_landed"] = test_abort_half_landed;
+  tests["abort_landing"] = test_abort_landing;
 }
 
 }  // namespace cit
