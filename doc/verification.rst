@@ -243,11 +243,12 @@ abort_quantizing  six aborts per shape (d = 128 and d = 64, Lk = 320),     abort
                   abort, each with a job queued behind and one after it    next jobs bit-exact
                   (both builds)
 abort_half_landed aborts with a K or V staging fetch landed from one beat  landing count and V lane maxima of a
-                  to all but one, read data held at the memory over most,  staging slot granted again after a drain,
-                  V of the aborted jobs with sigma 300 and a job queued    next jobs bit-exact
-                  behind each, for 4 to 10 rounds until a V item has
-                  twice taken a slot that an aborted V item left partly
-                  landed (both builds)
+                  to all but one, once the job queued behind has its Q     staging slot granted again after a drain,
+                  items, read data at 16 bytes per cycle and held at the   next jobs bit-exact
+                  memory over most aborts, V of the aborted jobs with
+                  sigma 300, for 6 to 10 rounds until a V item has twice
+                  taken a slot that an aborted V item left partly landed
+                  (both builds)
 abort_landing     ten aborts of a d = 128 job with Lk = 768, swept from    abort while a staging fetch lands and while
                   the work of the K item of tile 1, 2 or 3 to the done of  its items are read, next jobs bit-exact
                   its V item as timed in a run without an abort, each with
