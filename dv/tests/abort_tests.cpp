@@ -487,12 +487,12 @@ void test_abort_quantizing(Harness& h) {
   h.check_counters();
 }
 
-// Aborts while K or V staging fetches of the last tiles are partly landed, each with a job queued
-// behind whose items take the staging slots once the drain has released them. Read data is held at
-// the memory over most of the aborts, so the slots stay partly filled through the drain. The aborted
-// jobs' V is large, so a lane maximum kept from them would change the next V scales of that slot.
-// Which item takes a slot first is the tile manager's choice, so rounds go on until a V item has
-// taken a slot that a V item left partly landed at least twice, within ten rounds.
+// Aborts while K or V staging fetches are partly landed, each with a job queued behind whose K and
+// V items take the staging slots once the drain has released them. Read data is held at the memory
+// over most of the aborts, so the slots stay partly filled through the drain. The aborted jobs' V is
+// large, so a lane maximum kept from them would change the next V scales of that slot. Which item
+// takes a slot first is the tile manager's choice, so rounds go on, six to ten of them, until a V
+// item has twice taken a slot that a V item left partly landed.
 void test_abort_half_landed(Harness& h) {
   start(h);
   h.watchdog_idle_cycles = kHangCycles;
