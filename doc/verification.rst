@@ -252,6 +252,22 @@ address_range     Q, K, V and O in turn at d = 64 (3 heads) and d = 128,   last 
 abort_edges       abort of an invalid descriptor after its start, two      status 1 kept, tail excluded, pending bit
                   aborts of one queued job, an abort of the tail index,    cleared
                   then eight jobs that wrap the ring
+abort_quantizing  six aborts per shape (d = 128 and d = 64, Lk = 320),     abort of an item landed, being read or in
+                  swept from the landing of the K item of tile 1, 2 or 3   the corner turn, items of later tags behind
+                  to the done of its V item as timed in a run without an   it, hang caught by a 50,000-cycle watchdog,
+                  abort, each with a job queued behind and one after it    next jobs bit-exact
+                  (both builds)
+abort_half_landed aborts with a K or V staging fetch landed from one beat  landing count and V lane maxima of a
+                  to all but one, once the job queued behind has its Q     staging slot granted again after a drain,
+                  items, read data at 16 bytes per cycle and held at the   next jobs bit-exact
+                  memory over most aborts, V of the aborted jobs with
+                  sigma 300, for 6 to 10 rounds until a V item has twice
+                  taken a slot that an aborted V item left partly landed
+                  (both builds)
+abort_landing     ten aborts of a d = 128 job with Lk = 768, swept from    abort while a staging fetch lands and while
+                  the work of the K item of tile 1, 2 or 3 to the done of  its items are read, next jobs bit-exact
+                  its V item as timed in a run without an abort, each with
+                  a job queued behind and one after it (both builds)
 long_query        Lq = 32,768 against Lk = 100                             256 query blocks
 long_key          Lk = 32,768 against one query block                      512 tiles in one block
 perf              d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1
