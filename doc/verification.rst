@@ -663,29 +663,25 @@ Error bound
 ~~~~~~~~~~~
 
 ``make error-bound``, per-head relative RMS error in percent over 8 heads of
-1,536 tokens:
+1,536 tokens, with the built scheme (rotation of Q and K, V group middles).
+The plain scheme of earlier releases is given beside it, measured by the same
+run (Error bound, Measurement):
 
-=========== ==== ==== ====== ====== ============================================
-inputs      d    g    max    mean   per head
-=========== ==== ==== ====== ====== ============================================
-video-like  64   32   7.18   6.33   6.25 5.94 7.18 5.94 6.38 6.56 7.05 5.36
-video-like  64   64   8.06   7.18   6.95 6.68 8.05 6.77 7.12 7.71 8.06 6.13
-video-like  64   128  8.06   7.18   6.95 6.68 8.05 6.77 7.12 7.71 8.06 6.13
-video-like  128  32   5.99   5.59   5.99 5.51 5.34 5.31 5.74 5.49 5.72 5.62
-video-like  128  64   6.75   6.19   6.75 6.04 5.81 5.87 6.49 6.04 6.40 6.15
-video-like  128  128  7.40   6.70   7.40 6.57 6.28 6.43 7.17 6.32 6.79 6.65
-Gaussian    64   32   14.48  14.03
-Gaussian    64   64   16.11  15.41
-Gaussian    64   128  16.11  15.41
-Gaussian    128  32   14.34  13.78
-Gaussian    128  64   15.79  15.30
-Gaussian    128  128  16.53  16.01
-=========== ==== ==== ====== ====== ============================================
+=========== ==== ==== ============ ============
+inputs      d    g    built max    plain max
+=========== ==== ==== ============ ============
+video-like  64   32   5.16         7.18
+video-like  64   64   5.65         8.06
+video-like  64   128  5.65         8.06
+video-like  128  32   4.38         5.99
+video-like  128  64   4.83         6.75
+video-like  128  128  4.99         7.40
+=========== ==== ==== ============ ============
 
 **Target 3 (at most 3% per head) is missed in every configuration on the
-video-like inputs**, with the worst head at 8.06%. The bit-exact figures agree
-to the second decimal with the float pre-check of the Error bound section,
-which is an independent check of the model's group, tile and combine order.
+video-like inputs**, with the worst head at 5.65%. The built figures equal
+those of the fixed-point NumPy pre-check of the Error bound section, which is
+an independent check of the model's rotation, middles and combine order.
 
 Mutants
 -------
@@ -862,7 +858,7 @@ step                              time (s)   change since
                                              starts as soon as that build is done, and checks
                                              that a unit row builds on its module alone (2 s
                                              instead of 30 per row), with 8 new rows
-``make error-bound``              about 70   runs beside the tests
+``make error-bound``              about 105  runs beside the tests
 ================================= ========== ================================================
 
 We have not timed the new ``.ci/run`` on the CI machine. The estimate below
