@@ -734,11 +734,13 @@ int main(int argc, char** argv) {
     std::printf("backpressure stream: %zu items\n", bench.items.size() - first);
   }
 
-  // Drains of one tag at a time, at different points of K and V pairs and Q halves
-  if (ok) {
+  // Drains of one tag at a time, at different points of K and V pairs and Q halves, the second
+  // time with a slow decrement port so that drops meet a full decrement queue
+  for (const int dec_ready : {70, 10}) {
+    if (!ok) break;
     bench.read_ready = 90;
     bench.write_ready = 80;
-    bench.dec_ready = 70;
+    bench.dec_ready = dec_ready;
     bench.land_rate = 90;
     const size_t first = bench.items.size();
     for (int i = 0; i < 14; ++i) {
@@ -759,7 +761,8 @@ int main(int argc, char** argv) {
     for (size_t i = first; i < bench.items.size(); ++i) {
       dropped += bench.items[i].skipped || (bench.items[i].droppable && bench.items[i].done_cycle == UINT64_MAX);
     }
-    std::printf("drain stream: %zu items, %zu not sent or dropped\n", bench.items.size() - first, dropped);
+    std::printf("drain stream, decrement ready %d%%: %zu items, %zu not sent or dropped\n", dec_ready,
+                bench.items.size() - first, dropped);
     if (ok && (dropped == 0 || !bench.drain_points.empty())) {
       bench.fail("the drains dropped no item");
       ok = false;
