@@ -56,6 +56,15 @@ module cit_gbuf_slots
   logic                       grant_valid_q;
   slot_ref_t                  grant_q;
 
+  slot_mask_t                 slot_free_next;
+  logic                       stage_free_next;
+  logic                       q_free_next;
+  logic                       kv_free_next;
+  logic                       offered_free_next;
+  logic                       grant_valid_next;
+  logic                       alloc_ready_next;
+  logic                       alloc_ready_q;
+
   logic                       op_valid;
   slot_mask_t                 op_target;
   logic       [ NUM_DECS-1:0] dec_valid;
@@ -95,18 +104,42 @@ module cit_gbuf_slots
     end
   end
 
-  // The alloc ready follows the grant ready combinationally, so a grant can
-  // leave and the next one enter the grant register in the same cycle.
-  assign gbuf_stmu_alloc_ready = accept_enable && (|alloc_candidates)
-      && (!grant_valid_q || stmu_gbuf_grant_ready);
-  assign alloc_fire = stmu_gbuf_alloc_valid && gbuf_stmu_alloc_ready;
+  // ALLOC READY
+  // The ready is a flop and cannot see the class offered in its own cycle. It rises when every
+  // class will have a free slot, or for a request still offered from the cycle before, whose
+  // class is held by the handshake rule. It also waits for an empty grant register, so a fresh
+  // request waits a cycle when a class is full and allocs come at most every other cycle.
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_free_next[slot] = slot_update[slot] ?
+          (!slot_held_next[slot] && (slot_count_next[slot] == '0)) : slot_free[slot];
+    end
+    stage_free_next = |(slot_free_next & STAGE_SLOTS);
+    q_free_next = |(slot_free_next & Q_SLOTS);
+    kv_free_next = |(slot_free_next & KV_SLOTS);
+    offered_free_next = stmu_gbuf_alloc_valid && !alloc_fire && (|(slot_free_next & class_slots));
+    grant_valid_next = alloc_fire || (grant_valid_q && !stmu_gbuf_grant_ready);
+    alloc_ready_next = !grant_valid_next
+        && ((stage_free_next && q_free_next && kv_free_next) || offered_free_next);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ready_q <= 1'b0;
+    end else begin
+      alloc_ready_q <= alloc_ready_next;
+    end
+  end
+
+  assign gbuf_stmu_alloc_ready = alloc_ready_q;
+  assign alloc_fire = stmu_gbuf_alloc_valid && alloc_ready_q;
 
   // GRANT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_valid_q <= 1'b0;
-    end else if (alloc_fire || stmu_gbuf_grant_ready) begin
-      grant_valid_q <= alloc_fire;
+    end else begin
+      grant_valid_q <= grant_valid_next;
     end
   end
 

@@ -160,10 +160,21 @@ module cit_gbuf_slots_formal
 
   // ENVIRONMENT
   // Only the owner of a delivered grant adds or releases, and readers never give back more
-  // than was added.
+  // than was added. An alloc names one of the three classes, and one refused by the registered
+  // ready stays offered with its class, as the bound checker of the port requires.
+  logic        alloc_stalled_q;
+  slot_class_e alloc_class_q;
+
+  always_ff @(posedge clk) begin
+    alloc_stalled_q <= rst_n && stmu_gbuf_alloc_valid && !gbuf_stmu_alloc_ready;
+    alloc_class_q   <= stmu_gbuf_alloc_class;
+  end
+
   always_comb begin
     assume (32'(watch_q) < NUM_SLOTS);
     if (rst_n) begin
+      assume (!stmu_gbuf_alloc_valid || class_slots != '0);
+      assume (!alloc_stalled_q || (stmu_gbuf_alloc_valid && stmu_gbuf_alloc_class == alloc_class_q));
       assume (!op_hit || (delivered_q && model_held_q));
       assume (dec_count <= model_count_q);
       assume (model_count_q + add_count <= wide_t'(COUNT_MAX));
@@ -242,6 +253,7 @@ module cit_gbuf_slots_formal
       cover (model_count_q == wide_t'(NUM_CORES) && dec_count >= wide_t'(3));
       cover (op_fire && stmu_gbuf_slot_op.slot == watch_q && !op_hit && model_held_q);
       cover (alloc_fire && watch_pick && model_gen_q == slot_gen_t'(2));
+      cover (alloc_fire && alloc_stalled_q);
     end
   end
 `endif

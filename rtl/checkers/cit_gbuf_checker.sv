@@ -283,6 +283,58 @@ module cit_gbuf_checker
   // WRITE ORDER
   // A queued core read counts the writes queued ahead of it, which can never be more than the
   // writes still queued. The data seen by each read is checked by the unit testbench.
+  // The exact count comes from running totals: each read keeps the number of writes accepted
+  // before its own cycle, and the writes granted since then are taken off, down to zero. A
+  // write granted in the cycle the read is accepted is therefore not counted.
+  localparam int unsigned SNAP_PTR_W = (GBUF_REQ_DEPTH > 1) ? $clog2(GBUF_REQ_DEPTH) : 1;
+  localparam int unsigned SNAP_DEPTH = 1 << SNAP_PTR_W;
+
+  typedef logic [15:0] tally_t;
+  typedef logic [SNAP_PTR_W-1:0] snap_ptr_t;
+
+  tally_t    [          1:0]                          write_fires_q;
+  tally_t    [          1:0]                          write_grants_q;
+  tally_t    [NUM_CORES-1:0][    SNAP_DEPTH-1:0][1:0] read_snap_q;
+  snap_ptr_t [NUM_CORES-1:0]                          snap_head_q;
+  snap_ptr_t [NUM_CORES-1:0]                          snap_tail_q;
+  tally_t    [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0] older_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_fires_q  <= '0;
+      write_grants_q <= '0;
+      snap_head_q    <= '0;
+      snap_tail_q    <= '0;
+    end else begin
+      write_fires_q[0]  <= write_fires_q[0] + tally_t'(client_fire[CLIENT_DMA_WR]);
+      write_fires_q[1]  <= write_fires_q[1] + tally_t'(client_fire[CLIENT_KVQ_WR]);
+      write_grants_q[0] <= write_grants_q[0] + tally_t'(client_grant_s0[CLIENT_DMA_WR]);
+      write_grants_q[1] <= write_grants_q[1] + tally_t'(client_grant_s0[CLIENT_KVQ_WR]);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (client_fire[CLIENT_CORE_RD+core]) begin
+          read_snap_q[core][snap_tail_q[core]] <= write_fires_q;
+          snap_tail_q[core] <= snap_tail_q[core] + snap_ptr_t'(1);
+        end
+        if (client_grant_s0[CLIENT_CORE_RD+core]) begin
+          snap_head_q[core] <= snap_head_q[core] + snap_ptr_t'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int entry = 0; entry < GBUF_REQ_DEPTH; entry++) begin
+        for (int writer = 0; writer < 2; writer++) begin
+          tally_t ahead;
+          ahead = read_snap_q[core][snap_head_q[core]+snap_ptr_t'(entry)][writer]
+              - write_grants_q[writer];
+          older_expected[core][entry][writer] = ahead[15] ? '0 : ahead;
+        end
+      end
+    end
+  end
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_order
     for (genvar entry = 0; entry < GBUF_REQ_DEPTH; entry++) begin : g_entry
       for (genvar writer = 0; writer < 2; writer++) begin : g_writer
@@ -293,6 +345,18 @@ module cit_gbuf_checker
             queue_count_q[CLIENT_CORE_RD+core] > queue_count_t'(entry)
             |-> core_older_q[core][entry][writer] <= queue_count_q[WRITER_CLIENT])
         else $error("gbuf core %0d read counts more older writes than are queued", core);
+
+        a_core_older_exact :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            queue_count_q[CLIENT_CORE_RD+core] > queue_count_t'(entry)
+            |-> tally_t'(core_older_q[core][entry][writer]) == older_expected[core][entry][writer])
+        else
+          $error(
+              "gbuf core %0d read counts %0d older writes, %0d are queued ahead of it",
+              core,
+              core_older_q[core][entry][writer],
+              older_expected[core][entry][writer]
+          );
       end
     end
   end
@@ -462,11 +526,33 @@ module cit_gbuf_checker
     end
   end
 
+  // The alloc ready is a flop. It may refuse a request in its first cycle unless every class
+  // has a free slot, and it waits for the grant register to empty.
+  logic alloc_offered_q;
+  logic every_class_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_offered_q <= 1'b0;
+    end else begin
+      alloc_offered_q <= stmu_gbuf_alloc_valid && !gbuf_stmu_alloc_ready;
+    end
+  end
+
+  assign every_class_free = (|(shadow_free & slot_mask_t'((64'd1 << NUM_STAGE_SLOTS) - 64'd1)))
+      && (|(shadow_free & slot_mask_t'(((64'd1 << NUM_Q_SLOTS) - 64'd1) << FIRST_Q_SLOT)))
+      && (|(shadow_free & slot_mask_t'(((64'd1 << NUM_KV_SLOTS) - 64'd1) << FIRST_KV_SLOT)));
+
   a_alloc_not_held_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q && stmu_gbuf_alloc_valid && (|(shadow_free & class_slots))
-      && (!gbuf_stmu_grant_valid || stmu_gbuf_grant_ready) |-> gbuf_stmu_alloc_ready)
+      && !gbuf_stmu_grant_valid && (alloc_offered_q || every_class_free) |-> gbuf_stmu_alloc_ready)
   else $error("alloc refused with a free slot of its class");
+
+  a_alloc_ready_grant_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gbuf_stmu_alloc_ready |-> !gbuf_stmu_grant_valid)
+  else $error("alloc ready with the grant register full");
 
   a_alloc_class_known :
   assert property (@(posedge clk) disable iff (!rst_n) stmu_gbuf_alloc_valid |-> class_slots != '0)

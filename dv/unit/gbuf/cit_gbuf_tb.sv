@@ -152,6 +152,7 @@ module cit_gbuf_tb;
   int                         forward_hits;
   int                         held_core_reads;
   int                         broadcast_hits;
+  int                         same_cycle_cases;
   int                         checked_reads;
   int                         post_reset_fires;
   logic                       post_reset_watch;
@@ -163,6 +164,7 @@ module cit_gbuf_tb;
   int                         slot_pending_decs  [  NUM_SLOTS];
   int                         slot_pending_adds  [  NUM_SLOTS];
   logic                       alloc_fired_last;
+  logic                       alloc_offered_last;
   logic       [NUM_SLOTS-1:0] alloc_snapshot;
   longint                     allocs_accepted;
   longint                     grants_taken;
@@ -267,6 +269,11 @@ module cit_gbuf_tb;
     return free;
   endfunction
 
+  function automatic logic every_class_free(logic [NUM_SLOTS-1:0] free);
+    return (|(free & class_slots(SLOT_STAGE))) && (|(free & class_slots(SLOT_Q)))
+        && (|(free & class_slots(SLOT_KV)));
+  endfunction
+
   function automatic slot_ref_t dec_port(int dec);
     return (dec == 0) ? kvq_gbuf_dec : core_gbuf_dec[dec-1];
   endfunction
@@ -314,6 +321,7 @@ module cit_gbuf_tb;
       slot_pending_adds[slot] = 0;
     end
     alloc_fired_last = 1'b0;
+    alloc_offered_last = 1'b0;
     allocs_accepted = 0;
     grants_taken = 0;
     granted_q.delete();
@@ -549,10 +557,17 @@ module cit_gbuf_tb;
     if (alloc_fire && candidates == '0) begin
       fail("alloc accepted with no free slot of its class");
     end
+    // The registered ready may refuse a request in its first cycle unless every class has a
+    // free slot, and it waits for the grant register to empty.
     if (stmu_gbuf_alloc_valid && !gbuf_stmu_alloc_ready && candidates != '0
-        && (!gbuf_stmu_grant_valid || stmu_gbuf_grant_ready) && cycles_since_reset > 0) begin
+        && !gbuf_stmu_grant_valid && (alloc_offered_last || every_class_free(free))
+        && cycles_since_reset > 0) begin
       fail("alloc held back while a slot of its class is free");
     end
+    if (gbuf_stmu_alloc_ready && gbuf_stmu_grant_valid) begin
+      fail("alloc ready with the grant register full");
+    end
+    alloc_offered_last = stmu_gbuf_alloc_valid && !gbuf_stmu_alloc_ready;
     alloc_fired_last = alloc_fire;
     alloc_snapshot = candidates;
     alloc_retire = alloc_fire;
@@ -964,6 +979,90 @@ module cit_gbuf_tb;
     if (model_free() != '1) fail("slots still held after the directed sequence");
   endtask
 
+  // WRITE GRANTED AS A READ IS ACCEPTED
+  // A core read of a word is accepted in the cycle a queued write of that word is granted. The
+  // granted write must not count as queued ahead of the read. With both write clients on the
+  // word, one write waits for the bank and must still count.
+  task automatic write_grant_read(int core, int writer_client, logic both_writers);
+    int         reader_client;
+    int         other_client;
+    int         seen_writer;
+    int         expected_older;
+    gbuf_addr_t word;
+    logic       met;
+    int         waited;
+
+    reader_client = CLIENT_CORE_RD + core;
+    other_client = (writer_client == CLIENT_DMA_WR) ? CLIENT_KVQ_WR : CLIENT_DMA_WR;
+    word = gbuf_addr_t'(rand_below(GBUF_WORDS));
+
+    // Writes accepted in one cycle, so they are queued in the next
+    client_valid[writer_client] = 1'b1;
+    client_addr[writer_client]  = word;
+    client_data[writer_client]  = rand_word();
+    if (both_writers) begin
+      client_valid[other_client] = 1'b1;
+      client_addr[other_client]  = word;
+      client_data[other_client]  = rand_word();
+    end
+    tick();
+    if (client_valid[writer_client] || (both_writers && client_valid[other_client])) begin
+      fail("directed write not accepted at once");
+    end
+
+    // The read is offered in the cycle the first write reaches the head of its queue
+    client_valid[reader_client] = 1'b1;
+    client_addr[reader_client]  = word;
+    @(negedge clk);
+    #2;
+    met = gbuf_core_rd_ready[core] && (dut.u_xbar.client_grant_s0[CLIENT_DMA_WR]
+        || dut.u_xbar.client_grant_s0[CLIENT_KVQ_WR]);
+    seen_writer = dut.u_xbar.client_grant_s0[CLIENT_DMA_WR] ? 0 : 1;
+    expected_older = both_writers ? 1 : 0;
+    if (!met) begin
+      fail($sformatf("core %0d read not accepted in the cycle of a write grant", core));
+    end
+    tick();
+
+    // Counts of the accepted read: the granted write is gone, a waiting one is ahead
+    @(negedge clk);
+    #2;
+    if (met && dut.u_xbar.queue_count_q[reader_client] != '0) begin
+      if (32'(dut.u_xbar.core_older_q[core][0][seen_writer]) != 0) begin
+        fail($sformatf("core %0d read counts the write granted as it was accepted", core));
+      end
+      if (32'(dut.u_xbar.core_older_q[core][0][1-seen_writer]) != expected_older) begin
+        fail($sformatf("core %0d read counts %0d writes of the other client, expected %0d", core,
+                       dut.u_xbar.core_older_q[core][0][1-seen_writer], expected_older));
+      end
+      same_cycle_cases++;
+    end
+    tick();
+
+    // The read is served
+    waited = 0;
+    while (expect_q[core+1].size() > 0 && waited < 4 * WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    if (expect_q[core+1].size() > 0) begin
+      fail($sformatf("core %0d read behind a granted write never served", core));
+    end
+    ticks(2);
+  endtask
+
+  task automatic write_grant_read_directed();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      write_grant_read(core, CLIENT_DMA_WR, 1'b0);
+      write_grant_read(core, CLIENT_KVQ_WR, 1'b0);
+      write_grant_read(core, CLIENT_DMA_WR, 1'b1);
+    end
+    if (same_cycle_cases != 3 * NUM_CORES) begin
+      fail($sformatf("only %0d of %0d same-cycle write and read cases reached", same_cycle_cases,
+                     3 * NUM_CORES));
+    end
+  endtask
+
   // RESET
   task automatic apply_reset(int cycles);
     // Assert between edges, as an asynchronous reset may.
@@ -1024,6 +1123,7 @@ module cit_gbuf_tb;
     forward_hits = 0;
     held_core_reads = 0;
     broadcast_hits = 0;
+    same_cycle_cases = 0;
     checked_reads = 0;
     stale_drops = 0;
     applied_decs = 0;
@@ -1056,6 +1156,10 @@ module cit_gbuf_tb;
     // Allocator
     $display("[gbuf] slot allocator directed");
     slot_directed();
+
+    // Core reads accepted as a write of their word is granted
+    $display("[gbuf] write granted as a read is accepted");
+    write_grant_read_directed();
 
     // Random traffic on every client
     $display("[gbuf] random traffic");
@@ -1146,6 +1250,7 @@ module cit_gbuf_tb;
              applied_decs, stale_drops, max_wait);
     $display("[gbuf] forwarded reads %0d, core reads held behind a write %0d", forward_hits,
              held_core_reads);
+    $display("[gbuf] reads accepted as a write of their word was granted %0d", same_cycle_cases);
     if (errors != 0) begin
       $fatal(1, "gbuf unit test FAILED with %0d errors", errors);
     end
