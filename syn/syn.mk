@@ -36,17 +36,24 @@ SYN_REPORT = $(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=
 # cit_top, cit_core and cit_fmcu are too large for one Yosys process. Each part below is
 # synthesized alone with the parts under it as black boxes, and the netlists are linked and
 # timed whole in OpenSTA. A part whose build options reach it is synthesized once per build,
-# every other part once for both.
-SYN_PARTS_cit_top  = cit_core cit_gbuf cit_kvq cit_stmu cit_dma cit_cmd
-SYN_PARTS_cit_core = cit_fmcu cit_rfu cit_post cit_sas cit_pquant
-SYN_PARTS_cit_fmcu = cit_fmcu_dpu
+# every other part once for both. The replicated FP32 multipliers, reciprocals and exponent
+# units are parts of their own, because technology mapping of cit_rfu flat had not finished
+# after 78 minutes.
+SYN_PARTS_cit_top    = cit_core cit_gbuf cit_kvq cit_stmu cit_dma cit_cmd
+SYN_PARTS_cit_core   = cit_fmcu cit_rfu cit_post cit_sas cit_pquant
+SYN_PARTS_cit_fmcu   = cit_fmcu_dpu
+SYN_PARTS_cit_rfu    = cit_rfu_rfe
+SYN_PARTS_cit_post   = cit_fp32_mul cit_recip
+SYN_PARTS_cit_pquant = cit_fp32_mul cit_recip
+SYN_PARTS_cit_kvq    = cit_fp32_mul cit_recip
 
 SYN_OPTIONS_cit_top  = CIT_HAS_STA CIT_HAS_SKIP CIT_HAS_INT8OUT
 SYN_OPTIONS_cit_core = HAS_SKIP HAS_INT8OUT
 SYN_OPTIONS_cit_cmd  = HAS_STA HAS_SKIP HAS_INT8OUT
 SYN_OPTIONS_cit_stmu = HAS_STA
-SYN_OPTIONS_cit_rfu  = HAS_SKIP
-SYN_OPTIONS_cit_post = HAS_INT8OUT
+SYN_OPTIONS_cit_rfu     = HAS_SKIP
+SYN_OPTIONS_cit_rfu_rfe = HAS_SKIP
+SYN_OPTIONS_cit_post    = HAS_INT8OUT
 
 SYN_PARTS_DIR = $(abspath $(BUILD))/syn/parts
 STA          ?= sta
@@ -57,9 +64,12 @@ STA          ?= sta
 SYN_MODEL_PARTS ?= cit_core
 SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models/$(SYN_BUILD)
 
-# The largest parts come first, so that make -j starts them first.
+# The largest parts come first, so that make -j starts them first. A part under several
+# parents is listed once, where it first appears.
 syn_is_model  = $(and $(filter $(1),$(SYN_MODEL_PARTS)),$(filter-out $(1),$(UNIT)))
-syn_tree      = $(if $(call syn_is_model,$(1)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree,$(part))) $(1))
+syn_unique    = $(if $(1),$(firstword $(1)) $(call syn_unique,$(filter-out $(firstword $(1)),$(1))))
+syn_tree_all  = $(if $(call syn_is_model,$(1)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree_all,$(part))) $(1))
+syn_tree      = $(call syn_unique,$(call syn_tree_all,$(1)))
 syn_models    = $(foreach part,$(SYN_PARTS_$(1)),$(if $(call syn_is_model,$(part)),$(part),$(call syn_models,$(part))))
 SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(SYN_MODELS_DIR)/$(part))
 syn_variant   = $(if $(SYN_OPTIONS_$(1)),$(SYN_BUILD),common)
