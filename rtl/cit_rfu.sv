@@ -65,6 +65,7 @@ module cit_rfu
   logic                                       run_finish;
   logic                                       run_buf_q;
   logic                                       prep_buf_q;
+  mac_side_t   [             1:0]             buffer_side;
   logic                                       chunk_read;
   logic        [     CHUNK_W-1:0]             chunk_q;
 
@@ -81,6 +82,7 @@ module cit_rfu
       .full(full),
       .view_buf(prep_buf_q),
       .view_side(prep_side),
+      .buffer_side(buffer_side),
       .view_tile_max(prep_tile_max),
       .view_key_valid(prep_key_valid),
       .chunk_scores(chunk_scores)
@@ -141,11 +143,16 @@ module cit_rfu
   fp32_t                     slot_m_new_q      [2] [ENTRIES];
   fp32_t                     l_work_q          [2] [ENTRIES];
 
+  // prep_buf_q steers every score and slot word of the buffer, so the start decision reads its
+  // own copy of it and the buffer sides directly. Through the shared select it missed timing
+  // into the state RAM read enable.
+  logic                      prep_pick_q;
+
   // A row group waits while its previous tile's row sum is still on its way to the l RAM.
-  assign row_state_pending = slot_busy_q[!prep_buf_q] &&
-      (slot_side_q[!prep_buf_q].bank == prep_side.bank) &&
-      (slot_side_q[!prep_buf_q].row_group == prep_side.row_group);
-  assign prep_begin = !prep_read_q && full[prep_buf_q] && !slot_busy_q[prep_buf_q] &&
+  assign row_state_pending = slot_busy_q[!prep_pick_q] &&
+      (slot_side_q[!prep_pick_q].bank == buffer_side[prep_pick_q].bank) &&
+      (slot_side_q[!prep_pick_q].row_group == buffer_side[prep_pick_q].row_group);
+  assign prep_begin = !prep_read_q && full[prep_pick_q] && !slot_busy_q[prep_pick_q] &&
       !row_state_pending;
   assign state_read = prep_begin;
   assign state_raddr = {prep_side.bank, prep_side.row_group};
@@ -153,11 +160,13 @@ module cit_rfu
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_buf_q  <= 1'b0;
+      prep_pick_q <= 1'b0;
       prep_read_q <= 1'b0;
     end else begin
       prep_read_q <= prep_begin;
       if (prep_read_q) begin
-        prep_buf_q <= !prep_buf_q;
+        prep_buf_q  <= !prep_buf_q;
+        prep_pick_q <= !prep_pick_q;
       end
     end
   end
@@ -295,7 +304,7 @@ module cit_rfu
 
   always_comb begin
     slot_set_busy = '0;
-    slot_set_busy[prep_buf_q] = prep_begin;
+    slot_set_busy[prep_pick_q] = prep_begin;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,6 +17,7 @@ module cit_rfu_scores
     input  logic      [           1:0]                       chunk_index,
     output logic      [           1:0]                       full,
     output mac_side_t                                        view_side,
+    output mac_side_t [           1:0]                       buffer_side,
     output logic      [NUM_DPUS*2-1:0][          31:0]       view_tile_max,
     output logic      [ TILE_KEYS-1:0]                       view_key_valid,
     output logic      [          15:0][NUM_DPUS*2-1:0][31:0] chunk_scores
@@ -73,6 +74,8 @@ module cit_rfu_scores
 
   assign full           = full_q;
   assign view_side      = fill_side_q[view_buf];
+  assign buffer_side[0] = fill_side_q[0];
+  assign buffer_side[1] = fill_side_q[1];
   assign view_key_valid = fill_key_valid_q[view_buf];
 
   always_comb begin

@@ -32,6 +32,8 @@ module cit_rfu_checker
     input logic                             state_read,
     input logic      [           4:0]       state_raddr,
     input logic      [           1:0]       slot_busy_q,
+    input logic                             prep_buf_q,
+    input logic                             prep_pick_q,
     input mac_side_t                        slot_side_0,
     input mac_side_t                        slot_side_1,
     input logic                             rfu_post_l_valid,
@@ -210,6 +212,11 @@ module cit_rfu_checker
     end
   end
 
+  // The preparation control keeps its own copy of the buffer select.
+  a_prep_pick_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_pick_q == prep_buf_q)
+  else $error("preparation select copies differ");
+
   a_l_before_final_o :
   assert property (@(posedge clk) disable iff (!rst_n) rfu_post_o_valid |-> l_sent_q[post_o_word])
   else $error("final update reached Post before its row sum");
@@ -246,6 +253,8 @@ bind cit_rfu cit_rfu_checker u_cit_rfu_checker (
     .state_read(state_read),
     .state_raddr(state_raddr),
     .slot_busy_q(slot_busy_q),
+    .prep_buf_q(prep_buf_q),
+    .prep_pick_q(prep_pick_q),
     .slot_side_0(slot_side_q[0]),
     .slot_side_1(slot_side_q[1]),
     .rfu_post_l_valid(rfu_post_l_valid),
