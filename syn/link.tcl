@@ -99,6 +99,37 @@ foreach part $::env(SYN_PARTS) {
   }
 }
 
+# PATHS BETWEEN PARTS
+# The worst setup path at WC and hold path at BC from each part instantiated at this level,
+# a timing model included, into each other one.
+set children {}
+set model_names {}
+foreach model [split [string trim [expr {[info exists ::env(SYN_MODELS)] ? $::env(SYN_MODELS) : ""}]]] {
+  lappend model_names [file tail $model]
+}
+foreach part [concat $::env(SYN_PARTS) $model_names] {
+  if {$part ne $::env(DESIGN_NAME) && [llength [get_cells -quiet -filter "ref_name == $part" *]] > 0} {
+    lappend children $part
+  }
+}
+foreach from $children {
+  set out_pins [get_pins -quiet -filter "direction == output" -of_objects [get_cells -filter "ref_name == $from" *]]
+  foreach to $children {
+    if {$to eq $from} {
+      continue
+    }
+    set in_pins [get_pins -quiet -filter "direction == input" -of_objects [get_cells -filter "ref_name == $to" *]]
+    foreach {check delay scene} {setup max WC hold min BC} {
+      set path_end [lindex [find_timing_paths -through $out_pins -through $in_pins -path_delay $delay \
+                              -scenes $scene -sort_by_slack] 0]
+      if {$path_end ne ""} {
+        puts "BETWEEN ${from}_to_$to ${check}_$scene [sta::format_time [$path_end slack] 1]\
+              [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]"
+      }
+    }
+  }
+}
+
 # WORST PATHS
 puts "WORST setup_WC"
 report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
