@@ -64,11 +64,16 @@ STA          ?= sta
 SYN_MODEL_PARTS ?= cit_core
 SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models/$(SYN_BUILD)
 
+# Parts named in SYN_LINK_OPEN stay black boxes in a linked run, so the paths between the
+# other parts can be timed before every part has been synthesized. Paths through them are
+# not timed.
+SYN_LINK_OPEN ?=
+
 # The largest parts come first, so that make -j starts them first. A part under several
 # parents is listed once, where it first appears.
 syn_is_model  = $(and $(filter $(1),$(SYN_MODEL_PARTS)),$(filter-out $(1),$(UNIT)))
 syn_unique    = $(if $(1),$(firstword $(1)) $(call syn_unique,$(filter-out $(firstword $(1)),$(1))))
-syn_tree_all  = $(if $(call syn_is_model,$(1)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree_all,$(part))) $(1))
+syn_tree_all  = $(if $(call syn_is_model,$(1))$(filter $(1),$(SYN_LINK_OPEN)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree_all,$(part))) $(1))
 syn_tree      = $(call syn_unique,$(call syn_tree_all,$(1)))
 syn_models    = $(foreach part,$(SYN_PARTS_$(1)),$(if $(call syn_is_model,$(part)),$(part),$(call syn_models,$(part))))
 SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(SYN_MODELS_DIR)/$(part))
@@ -148,6 +153,7 @@ $(SYN_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(m
 	@mkdir -p $(SYN_WORK)
 	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_DIR)/link.tcl \
 	  RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
+	  SYN_BLACK_BOXES="$(SYN_LINK_OPEN)" \
 	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(SYN_MODELS_DIR)/$(UNIT))" \
 	  > $@.tmp 2>&1
 	@grep -q 'SUMMARY setup_WC' $@.tmp
