@@ -12,10 +12,26 @@ set output_delay_min 20
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# Minimum delays of a unit start at the clock pin of one of its flops, because the flop across
+# the port sits behind the same tree. From the ideal edge every input missed hold by the tree latency.
+# OpenSTA keeps one reference pin per port and clock, so the maximum delays use a virtual clock.
+# The ports of cit_top leave the block and keep the ideal edge.
+create_clock -name clk_ideal -period $clock_period
+
+set hold_clock clk_ideal
+set hold_reference {}
+if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) ne "cit_top"} {
+  set clock_flops [get_cells -quiet -of_objects [get_nets -quiet clk] -filter "ref_name =~ DFF*"]
+  if {[llength $clock_flops] > 0} {
+    set hold_clock clk
+    set hold_reference [list -reference_pin [get_pins -of_objects [lindex $clock_flops 0] -filter "name == CLK"]]
+  }
+}
+
+set_input_delay -max $input_delay_max -clock clk_ideal $data_inputs
+set_input_delay -min $input_delay_min -clock $hold_clock -add_delay {*}$hold_reference $data_inputs
+set_output_delay -max $output_delay_max -clock clk_ideal [all_outputs]
+set_output_delay -min $output_delay_min -clock $hold_clock -add_delay {*}$hold_reference [all_outputs]
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
