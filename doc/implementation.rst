@@ -87,10 +87,30 @@ each side of a port keeps a fifth of the period.
      - 500 ps and 50 ps on every input but ``clk``
    * - Output delay, maximum and minimum
      - 500 ps and 20 ps on every output
+   * - Reference of the maximum delays
+     - ``clk_ideal``, a virtual clock of 2,500 ps
+   * - Reference of the minimum delays
+     - ``clk`` at the clock pin of one flop of the unit, or ``clk_ideal`` at
+       ``cit_top``
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 2 fF
+
+Inside ``cit_top`` the flop on the far side of a unit port sits behind the
+same clock tree as the unit's own flops. The minimum delays of a unit are
+therefore measured from the clock at one of its flops (``-reference_pin``),
+the first flop that the netlist connects directly to ``clk``. Before the clock
+tree that pin sees the ideal edge, and after it the minimum delays follow the
+insertion delay of the tree at each corner. The skew between that flop and the
+others of the unit comes out of the 50 ps and 20 ps. Measured from the ideal
+edge, every registered input of ``cit_dma`` missed hold by the tree latency
+after the clock tree (Layout, Hold at the clock tree).
+
+OpenSTA keeps one reference pin for both delays of a port on one clock, so the
+maximum delays are set on ``clk_ideal``. A virtual clock has no tree, so they
+stay at the ideal edge with the same values as before. At ``cit_top`` the ports
+meet logic outside the block, and both delays refer to ``clk_ideal``.
 
 There is one exception. At ``cit_top`` the ``rst_n`` port is a false path,
 because it asserts asynchronously and is released through ``cit_reset_sync``.
