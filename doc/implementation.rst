@@ -1006,6 +1006,11 @@ fields are checked only while their valid is high.
 Results
 ~~~~~~~
 
+We ran the checks below on the default build. ``cit_dma`` is the only whole
+unit with a finished layout, so it is the only unit through ``gate-test``.
+``cit_cmd`` was added for ``gate-reset`` because it drives the AXI4-Lite
+outputs and ``irq``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1015,30 +1020,52 @@ Results
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,051
-     - pass, bit-exact, 12,224 cycles in 101.8 s
-     - not finished
+     - pass, bit-exact, 12,337 cycles in 60.5 s
+     - fail, ``m_axi_wlast`` is X from the fifth cycle of reset on, and
+       ``m_axi_arvalid`` from the fifth cycle after reset
+   * - ``cit_cmd``
+     - 70,348
+     - not run, no layout
+     - fail, ``m_axi_wlast`` is X from the fifth cycle of reset on
 
-The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took about
-90 minutes at a load average above 40 (``TOP_BUILD_JOBS=2``), and the
-harness ran at 120 cycles per second.
+The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took 48
+minutes and 1.1 GB at a load average near 20 (``TOP_BUILD_JOBS=2``), and the
+harness ran at 204 cycles per second.
 
-No other unit was run at gate level, because their netlists were not ready.
-``cit_pquant`` and ``cit_post`` were still in technology mapping after about
-40 minutes and were stopped when the free memory of the machine fell under
-1 GB, and ``cit_rfu``, ``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and
-``cit_gbuf`` were not synthesized for it.
+Both reset runs finished. For ``cit_dma`` Yosys wrote the rest of
+``cit_top`` as 76 MB of Verilog in about 9 minutes, Icarus took about 15
+minutes to compile it with the netlist, and the 82 simulated cycles took a
+few minutes more. The whole target took 29.5 minutes and at most 5.1 GB. For
+``cit_cmd`` it took 63 minutes and at most 5.5 GB, synthesis of the unit
+included. The earlier runs that did not finish had been stopped when the
+machine ran short of memory.
 
-``make gate-reset UNIT=cit_dma`` was started but had not finished when the
-runs were stopped, so no unit has been through the reset check. Its Yosys
-step is the slow part. Written flat, the rest of ``cit_top`` is 155 MB of
-Verilog, which took Yosys 3 minutes 40 seconds and 2.4 GB. In a first trial
-Icarus, given that file with a port-only stand-in for ``cit_pquant``, held
-3.6 GB and had not finished elaborating after 19 minutes, and it was stopped
-because the machine had less than 1 GB free. The target now keeps the
-hierarchy (``--keep-hierarchy``), but slang names every instance after its
-path, so each core and each repeated unit is still written out once per
-instance. The file is then 76 MB, and Icarus held 3.4 GB after 6 minutes of
-elaboration when the runs were stopped.
+The reset check fails on two outputs of ``cit_dma``.
+
+* ``m_axi_wlast`` is the ``last`` field of the head entry of the W queue in
+  ``cit_dma_wr``. Queue entries are data and are not reset, so the output is
+  X from reset until the first W beat is queued, while ``m_axi_wvalid`` is
+  0. The run with ``cit_cmd`` at gate level, where ``cit_dma`` is RTL, fails
+  in the same way, so the X comes from the RTL and not from synthesis. The
+  protocol ignores WLAST while WVALID is low, but the check requires every
+  control output to be known. The field would need a reset, or the output a
+  gate with the valid.
+* ``m_axi_arvalid`` goes X in the netlist only. In the first cycle after
+  reset the AR queue of ``cit_dma_rd`` is not yet ready, because its
+  ``push_ready`` is a flop that is low in reset. ``rd_agen_step`` then
+  reduces to ``cmd_unit_drain[agen_rd_burst.tag]``, and the tag is the
+  unreset register of a burst that is not valid, so the step is X. An RTL
+  ``if`` treats the X as false. In the netlist it reaches the valid flags of
+  ``cit_dma_agen`` (``mul_valid_q``, ``sum_valid_q``, ``elem_valid_q``,
+  ``split_phase_q``) and the tag counters of ``cit_dma_rd``, and from there
+  ``m_axi_arvalid`` and ``dma_cmd_rd_idle``. Every drain bit is 0 at that
+  point, so in silicon the step is 0, and the X is the pessimism of the
+  gates around an unknown select. Qualifying the term with
+  ``agen_rd_burst_valid``, as ``burst_skip`` already is, would keep the
+  step known.
+
+We traced the second case from a dump of the ``cit_dma`` nets in the same
+run. The RTL has not been changed, and the check stays failing until it is.
 
 Not run
 -------
