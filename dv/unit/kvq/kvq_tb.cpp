@@ -279,6 +279,8 @@ struct Bench {
 
   // Ready probabilities in percent
   int read_ready = 100, write_ready = 100, dec_ready = 100, land_rate = 100;
+  // The staging decrement port stays low until this cycle
+  uint64_t dec_stall_until = 0;
   // Items that may land ahead of the oldest open one; 0 for no limit
   size_t land_lead = 0;
   // Staging slots in use, and an item whose tag is drained once half of its beats have landed
@@ -468,7 +470,7 @@ struct Bench {
     drive_land();
     top->gbuf_kvq_rd_ready = chance(read_ready);
     top->gbuf_kvq_wr_ready = chance(write_ready);
-    top->gbuf_kvq_dec_ready = chance(dec_ready);
+    top->gbuf_kvq_dec_ready = cycle >= dec_stall_until && chance(dec_ready);
     top->gbuf_kvq_rdata_valid = 0;
     if (!returns.empty() && returns.front().first == cycle) {
       top->gbuf_kvq_rdata_valid = 1;
@@ -767,6 +769,28 @@ int main(int argc, char** argv) {
       bench.fail("the drains dropped no item");
       ok = false;
     }
+  }
+
+  // A drain while the staging decrement port is stalled and its queue full: the dropped items
+  // must wait for room in the queue
+  if (ok) {
+    bench.read_ready = 100;
+    bench.write_ready = 100;
+    bench.dec_ready = 100;
+    bench.land_rate = 100;
+    const size_t first = bench.items.size();
+    // Tag 1 is drained, and tag 2 follows so that its done messages retire the dropped items
+    for (int i = 0; i < 10; ++i) {
+      const Shape& shape = shapes[(i * 3 + 1) % shapes.size()];
+      bench.items.push_back(make_item(i % 2 == 0 ? kKindK : kKindV, shape.d128, shape.group, shape.rows, shape.upper,
+                                      kv_slot, i / 4));
+      if (i % 2 == 1) kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+    }
+    bench.dec_stall_until = bench.cycle + 20'000;
+    bench.drain_points = {first + 3};
+    ok = bench.run(4'000'000);
+    bench.dec_stall_until = 0;
+    std::printf("stalled decrement drain stream: %zu items\n", bench.items.size() - first);
   }
 
   // Drains of the tag of an item that is part-way through its reads, with an item of another tag
