@@ -185,9 +185,11 @@ tag ``t`` and drops what it holds:
   count only if its work reached the quantizer, which drops it and returns
   the decrement.
 * Post drops the tag's fetches at the head of its pending queue and keeps
-  their slots held. Posts already in the core queues and output registers go
-  on to the cores, which drop them and return their decrements, because
-  their counts have already been added to the slots.
+  their slots held. A hand-over that has already added its count to the slot
+  finishes its pushes, so its posts can enter the core queues in the first
+  cycles of the drain. Those posts, and the posts already in the core queues
+  and output registers, go on to the cores, which drop them and return their
+  decrements, because their counts have already been added to the slots.
 
 Once the tag is settled (see Abort drain), every slot still recorded for it
 is released with its generation, one per cycle at the lowest priority of the

@@ -35,6 +35,7 @@ port.
 | windowed attention (QR-STA): 3D tiles of any shape, clamped windows, Edge and Sliding tiles, query tiles paired across the cores, KV tiles kept resident with next-use replacement | built (`CIT_HAS_STA`) |
 | INT8 output with per-group scales | built (`CIT_HAS_INT8OUT`) |
 | per-job abort, of queued and of started jobs, with a drain by job tag in every unit | built |
+| Walsh-Hadamard rotation of Q and K rows in block fixed point, and V coded around its group middle with the middle returned in PV through the P code sums | built (always on) |
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 descriptor, records), `numerics.rst` (every rounding step), `traversal.rst`,
@@ -73,14 +74,14 @@ repository, with the make target named beside it.
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,648 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the global buffer's read latency went from 4 to 5; not rerun in full since. One pass alone (one head, 512 queries) now takes 144,688 busy cycles against 144,859 before (90.59%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
 | target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`), on the RTL before this release's quantizer rework: 73.00% (missed), DRAM bytes 1.0000 times the minimum (31,850,496 bytes, compulsory 12,582,912), quantizer 1,349.3 cycles per KV tile (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. Not yet measured on this release's RTL; on a 4x32x32 grid it gives 89.48% (89.41% before), bytes at the minimum and 1,189.0 quantizer cycles per KV tile (1,215.1 before). The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
-| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,023.5 with every tile landed ahead, 1,061.3 with each tile landing while the item ahead reads (1,272.0 before the rework) | `make test-kvq` |
-| target 3: per-head relative RMS error against FP32 attention | at most 3% | 5.99% to 8.06% worst head, 5.6% to 7.2% mean (missed) | `make error-bound` |
+| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.0 with every tile landed ahead (worst tile 1,024), 1,066.0 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
+| target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 43 of 43 pass: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output and 8 abort tests | `make test-top` |
-| top-level tests, all options 0 | bit-exact | 10 of 10 pass, options_invalid and address_range included (windowed and INT8-output descriptors complete invalid and move no data) | `make test-top-minimal` |
+| top-level tests, default build | bit-exact | 52 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 11 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). abort_landing fails on a stream-monitor rule (Known issues) | `make test-top` |
+| top-level tests, all options 0 | bit-exact | 19 tests: the 10 of the last release (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), the 3 new abort tests and the 6 rotation and V-middle tests | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
-| unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, FMCU, RFU, Post, model) | self-checking | all pass | `make test` |
+| unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 37 rows: the 36 that run were killed in the last CI rehearsal, and M38 is waived with its reason (Verification, Mutants) | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.0% of lines and 98.1% of branches, every cover point hit | `make coverage` |
@@ -102,17 +103,24 @@ full block is above two million cells.
 Each line is a failing check, a missed target or a feature not yet built,
 with its reason.
 
-- Target 3 is missed after two attempts. On the input generator fixed in
-  the Error bound section, INT4 Q and INT4 V each cost about 4%, so the
-  worst head of the built design reaches 8.06% (`make error-bound`; CI
-  reports the miss without failing). The generator was not retuned. A
-  Hadamard rotation of Q and K in block fixed point and V coded around its
-  group middle are now specified bit for bit (Numerics, Rotation and V
-  middles) and reviewed (Design review, Review of the rotation and V
-  middles), but not built. Their NumPy pre-check gives 4.38% to 5.65% worst
-  head, so the target stays missed with them, because INT4 V alone costs
-  more than 3% (`python3 scripts/precheck_quant.py --smoothing none
-  rot-qk-fixed+v-group`).
+- Target 3 is missed after three attempts. The built design rotates Q and K
+  by a Walsh-Hadamard matrix and codes V around its group middle (Numerics,
+  Rotation and V middles), which lowers the worst head on the input generator
+  fixed in the Error bound section from 8.06% to 5.65% (4.38% to 5.65% over
+  the six configurations, `make error-bound`; CI reports the miss without
+  failing). INT4 V alone still costs more than 3% on those inputs, so no
+  exact preparation inside Q4K8P8V4 reaches the target, and the generator was
+  not retuned.
+- The abort_landing test fails in the default build and passes in the
+  minimal one. It aborts a job while its KV tile is landing, and the stream
+  monitor reports a post of the aborted tag offered two cycles after the
+  drain began. Microarchitecture, Tile manager lets posts already in the core
+  queues, and a hand-over whose slot count has been raised, go on to the
+  cores, which drop them by tag. The monitor sees only the queue outputs, so
+  it cannot tell such a post from a new one. Records, output memory and the
+  jobs behind the abort are correct in that run. The test stays in and is
+  reported as a known issue (`TOP_KNOWN_FAILING` in `dv/tb/top.mk`) until the
+  monitor watches the queue pushes.
 - Target 2 is missed after three attempts. Its last full-grid figure, with one
   head on the RTL before this release's quantizer rework, is 73.00% against
   80%, with the DRAM bytes at the model's minimum (`CIT_PERF_HEADS=1 make
