@@ -715,6 +715,12 @@ abort drain          ``cit_cmd_abort.sv``, and the lines of         M33,   contr
                      abort
 INT8 output          ``cit_post_quant.sv``, ``cit_post_scale.sv``   M35 to datapath   ``test-post``
                                                                     M38
+quantizer rework,    ``cit_kvq_rotate*.sv``, ``cit_kvq_vmid.sv``,   M39 to datapath   ``test-kvq``
+rotation, V middles  ``cit_kvq_read.sv``, ``cit_kvq_work.sv``,      M44
+                     ``cit_kvq_write.sv``, ``cit_kvq_land.sv``
+PV middle terms      ``cit_fmcu_mid.sv``                            M45    datapath   ``test-fmcu``
+P code sums          the lines of ``cit_pquant.sv`` that name a     M46    datapath   ``test-pquant``
+                     sum
 ==================== ============================================== ====== ========== ==================
 
 How a row runs:
@@ -785,6 +791,16 @@ shared machine, two at a time:
   starts a fill of buffer ``b`` in the first cycle after the reset, and
   checks every row against the model. It has not been written yet, and the
   waiver is removed when it lands.
+* M41 survives ``test-kvq`` and is waived. It lets the quantizer drop an
+  item of a draining tag while its staging-decrement queue has no credit left,
+  or in the cycle that another item pushes its own decrement, so one
+  decrement would be lost or pushed into a full queue (the checker asserts
+  that every push is taken). The drain streams of ``test-kvq``, including one
+  with the decrement port held low and its queue full, have not produced
+  either cycle with a drop waiting, so the row survived twice in 394 and 461
+  seconds. A directed test that holds a drained item at the read sequencer
+  while the credit is exhausted is still to be written, and the waiver is
+  removed when it lands.
 
 A waived row names ``waived`` as its test and is not run, and the run script
 refuses a table with more than two waived rows.
