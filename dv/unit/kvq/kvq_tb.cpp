@@ -771,8 +771,8 @@ int main(int argc, char** argv) {
     }
   }
 
-  // A drain while the staging decrement port is stalled and its queue full: the dropped items
-  // must wait for room in the queue
+  // A drain right after a long stall of the staging decrement port, which holds every staging
+  // slot: the drained tag's items are sent, dropped and decremented once the port moves again
   if (ok) {
     bench.read_ready = 100;
     bench.write_ready = 100;
