@@ -40,7 +40,7 @@ constexpr uint64_t kCmdWriteBase = 0x60'0000'0000ull;
 uint32_t slot_base(int slot) {
   if (slot < 4) return slot * 512;
   if (slot < 8) return 2048 + (slot - 4) * 288;
-  return 2048 + 4 * 288 + (slot - 8) * 416;
+  return 2048 + 4 * 288 + (slot - 8) * 432;
 }
 
 using Word = std::array<uint32_t, 8>;
@@ -444,7 +444,7 @@ void Testbench::directed_reads(std::deque<ReadRequest>& out) {
   req.stride0 = 384;
   req.dest_slot = 6;
   out.push_back(req);
-  req.dest_slot = 38;
+  req.dest_slot = 37;  // the last KV slot
   req.count0 = 7;
   out.push_back(req);
   // One element
@@ -472,7 +472,7 @@ void Testbench::random_reads(std::deque<ReadRequest>& out, int count) {
     req.stride1 = chance(0.4) ? req.count0 * req.stride0 : pick(0, 512) * kBeatBytes;
     req.stride2 = chance(0.3) ? req.count1 * req.stride1 : uint32_t(pick(0, 0x7FFFFF)) * 32u;
     req.addr = (uint64_t(pick(0, 0xFFFFF)) * kPageBytes + pick(0, 127) * kBeatBytes) & 0x3F'FFFF'FFFFull;
-    req.dest_slot = chance(0.8) ? pick(0, 3) : pick(4, 38);
+    req.dest_slot = chance(0.8) ? pick(0, 3) : pick(4, 37);
     req.dest_word_offset = pick(0, kStageRowWords - req.elem_beats);
     out.push_back(req);
   }
