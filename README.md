@@ -72,8 +72,8 @@ repository, with the make target named beside it.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,648 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the global buffer's read latency went from 4 to 5; not rerun in full since. One pass alone (one head, 512 queries) now takes 144,688 busy cycles against 144,859 before (90.59%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
-| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`), on the RTL before this release's quantizer rework: 73.00% (missed), DRAM bytes 1.0000 times the minimum (31,850,496 bytes, compulsory 12,582,912), quantizer 1,349.3 cycles per KV tile (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. Not yet measured on this release's RTL; on a 4x32x32 grid it gives 89.48% (89.41% before), bytes at the minimum and 1,189.0 quantizer cycles per KV tile (1,215.1 before). The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,475 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the rotation and the V middles (FMCU latency 12). With them (FMCU latency 14) the full run was not finished; one pass alone (one head, 512 queries) takes 144,709 busy cycles against 144,688 before (90.58%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
+| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.48% (missed), DRAM bytes 1.0000 times the minimum for 30 KV slots (32,505,856 bytes, compulsory 12,582,912), quantizer 1,243.7 cycles per KV tile in the job (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. The RTL before the V middles, with 31 KV slots, gave 74.47% and 31,850,496 bytes. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.0 with every tile landed ahead (worst tile 1,024), 1,066.0 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
@@ -121,22 +121,24 @@ with its reason.
   jobs behind the abort are correct in that run. The test stays in and is
   reported as a known issue (`TOP_KNOWN_FAILING` in `dv/tb/top.mk`) until the
   monitor watches the queue pushes.
-- Target 2 is missed after three attempts. Its last full-grid figure, with one
-  head on the RTL before this release's quantizer rework, is 73.00% against
-  80%, with the DRAM bytes at the model's minimum (`CIT_PERF_HEADS=1 make
-  perf`, perf_window, which fails on this). The full grid was not measured
-  again on this release's RTL, because its run did not finish in time, and
-  the 8-head run was not made. The quantizer now serves a d = 128 KV tile in
-  1,023.5 cycles when its tiles have landed ahead and 1,061.3 when they land
-  just in time (`make test-kvq`), but in the job it takes 1,189.0 cycles per
-  tile on a 4x32x32 grid, where the cores' reads share its banks, and
-  utilization there is unchanged (89.48%). The main limit is the tile
-  manager's wait for a victim: a group's union box is larger than the 31 KV
-  slots, so a miss waits until every core has copied the tile it replaces.
-  A deeper fetch queue overflowed a slot count in window_244 and was taken
-  out. Keeping two slots out of residency gives 88.2% at 1.045 times the
-  byte minimum in the tile manager's timed unit model, and is not built
-  (Verification, Target 2).
+- Target 2 is missed after three attempts. The full grid with one head gives
+  73.48% against 80%, with the DRAM bytes at the model's minimum
+  (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
+  V middles cost one KV slot (30 instead of 31), which raised the byte
+  minimum by 2.1% and took 1.0 point of utilization (74.47% before). The 8-head
+  run was not made. The quantizer serves a d = 128 KV tile in 1,018.0 cycles
+  when its tiles have landed ahead and 1,066.0 when they land just in time
+  (`make test-kvq`), but in the job it takes 1,243.7 cycles per tile, where
+  the cores' reads share its banks (design review finding X4). The main
+  limit is the tile manager's wait for a victim: a group's union box is
+  larger than the 30 KV slots, so a miss waits until every core has copied
+  the tile it replaces. Keeping two slots out of residency gave 88.2% at
+  1.045 times the byte minimum in the tile manager's timed unit model (with
+  31 slots), and is not built (Verification, Target 2).
+- Target 1 was not measured in full on this release's RTL. Its run was
+  stopped for time on a machine shared with the CI rehearsal. The last full
+  figure, 97.02%, is from the RTL before the FMCU went from 12 to 14 cycles,
+  and one pass alone is 21 cycles slower than before (90.58%).
 - The full block has not been timed. `make synth UNIT=cit_top` now
   synthesizes every distinct unit in its own run with its sub-units as black
   boxes, links the netlists and times them in OpenSTA, with a timing model
