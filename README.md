@@ -194,11 +194,13 @@ with its reason.
   line. The pass took about 40 minutes, most of the tail in the two
   abort-drain mutant rows, whose fault forces a full rebuild of the
   top-level model.
-- Mutant M38 (the INT8 scale stage's round flag reset to 1) survives
-  `make test-post` and is waived until a test resets Post between a row
-  group and the next fill of its buffer (Verification, Mutants). The
-  quantizer's new units have no mutant rows of their own yet, beyond the
-  rows re-pointed from the lines that moved into them.
+- Mutants M38 and M41 are waived, each with its reason in Verification,
+  Mutants. M38 (the INT8 scale stage's round flag reset to 1) survives
+  `make test-post` until a test resets Post between a row group and the next
+  fill of its buffer. M41 (a quantizer drop allowed in the cycle another item
+  pushes its staging decrement) survives `make test-kvq`, whose drain streams
+  have not produced that cycle, until a directed test sweeps a drain over the
+  end of an item's reads.
 - The quantizer drops a draining tag's landing beats after 16 cycles
   (`DROP_DELAY`), which assumes a DMA beat is accepted within one grant per
   client of its bank. With the request queues of the global buffer a beat
