@@ -842,8 +842,9 @@ with the option set to 0 for the minimal build.
      - not measured
      - whole
    * - ``cit_cmd``
-     - 16,804
-     - whole, both builds
+     - 70,348
+     - whole, both builds, as listed in ``PNR_RUNS``. It is now past 40,000
+       cells and has not been laid out.
    * - ``cit_stmu``
      - not measured
      - whole, both builds
