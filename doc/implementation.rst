@@ -861,9 +861,11 @@ with the option set to 0 for the minimal build.
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-table`` when the runs were stopped,
-on 8 cores shared with seven other builds at a load average between 18 and
-47. Each layout ran with ``SYN_CORES=4``.
+The table is the output of ``make pnr-table`` at the deadline of this round,
+on 8 cores shared with other builds at a load average between 16 and 25. Each
+layout ran with ``SYN_CORES=3``, two at a time, in the order of
+``PNR_RUNS``. A run that was not started for lack of time is listed as not
+run. ``cit_cmd`` was synthesized for the gate-level check only.
 
 .. list-table::
    :header-rows: 1
@@ -887,71 +889,257 @@ on 8 cores shared with seven other builds at a load average between 18 and
      - not reached
      - not reached
      - not reached
-     - 15
-     - 0.9
-     - fail, stopped in the clock tree step (``RSZ-0060``, see below)
+     - 89
+     - 1.2
+     - missed, still in detailed route at the deadline
    * - ``cit_rfu_rfe``
      - default
      - part of ``cit_rfu``
      - 14,662
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 105
-     - 0.7
-     - fail, no final report, still in detailed route when the runs were
-       stopped
+     - 14,050, 0
+     - 0
+     - +427.6
+     - +40.4
+     - 135
+     - 5.1
+     - pass
+   * - ``cit_recip``
+     - default
+     - part of ``cit_pquant``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
    * - ``cit_rfu_rfe``
      - minimal
      - part of ``cit_rfu``
-     - 14,455
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 51
-     - 0.6
-     - fail, no final report, stopped in global route
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_fp32_add``
+     - default
+     - part of ``cit_fmcu_dpu``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_fp32_mul``
+     - default
+     - part of ``cit_pquant``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_rfu_rowsum``
+     - default
+     - part of ``cit_rfu``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_post_scale``
+     - default
+     - part of ``cit_post``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_post_recip``
+     - default
+     - part of ``cit_post``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_sas``
+     - default
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_cmd``
+     - default
+     - whole
+     - 70,348
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_cmd``
+     - minimal
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_stmu``
+     - default
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_stmu``
+     - minimal
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_kvq``
+     - default
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_gbuf_bank``
+     - default
+     - part of ``cit_gbuf``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_gbuf_slots``
+     - default
+     - part of ``cit_gbuf``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
 
-The clock tree step of ``cit_rfu_rfe`` found 145 endpoints with hold
-violations in each build and repaired them with 592 buffers (default) and
-642 buffers (minimal), so that unit is not held up by the problem described
-below. After global route the default build had no setup
-or hold violation on global-route parasitics and no antenna violation. The time and
-memory columns count the finished steps only. The detailed route of the
-default build had reached 30% of its first iteration and 3.6 GB, and the
-minimal build had reached global route, when both runs were stopped.
+``cit_rfu_rfe`` passes. It also keeps +53.8 ps of hold at WC and +1,556.1 ps
+of setup at BC, and the router needed five iterations (4,396, 601, 470, 11
+and 0 violations). The time and memory columns count the finished steps.
 
-``cit_recip`` was started and stopped in synthesis to free memory for the
-gate-level build. The other runs of ``PNR_RUNS`` (``cit_fp32_add``,
-``cit_fp32_mul``, ``cit_rfu_rowsum``, ``cit_post_scale``, ``cit_post_recip``,
-``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq``, ``cit_gbuf_bank`` and
-``cit_gbuf_slots``) were not started, and ``make pnr`` fails on each of them
-with "not run". No unit has passed ``make pnr`` yet.
+``cit_dma`` passed the clock tree step and global route and was still in the
+first iteration of detailed route, at 7.7 GB, at the deadline, so it is
+listed as missed. Its best figures are those after global route, +534.6 ps of
+setup and +40.1 ps of hold as the worst over both corners, with no antenna
+violation (below). Nothing in it had failed, so it was not started a second
+time.
+
+The other runs were not started. The default ``cit_rfu_rfe`` took 135
+minutes at this load, so ``cit_recip`` (23,960 cells) and the minimal
+``cit_rfu_rfe`` could not have finished in the time left, with at most two
+layouts at once.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``cit_dma`` stopped in the clock tree step. After the tree was built,
-``repair_timing`` found 1,928 endpoints with hold violations, the worst
--228.7 ps at the reset pin of ``u_wr.u_id_pool``, the others at the data
-inputs of the flops that register the unit's requests and queue entries
+The first layout of ``cit_dma`` stopped in the clock tree step. After the
+tree was built, ``repair_timing`` found 1,928 endpoints with hold violations,
+the worst -228.7 ps at the reset pin of ``u_wr.u_id_pool``, the others at the
+data inputs of the flops that register the unit's requests and queue entries
 (``u_agen.request_q``, ``u_wr.u_w_queue``, ``u_rd.u_r_queue``). It inserted
 6,831 hold buffers, reached the resizer's limit on inserted buffers and
-stopped with ``RSZ-0060`` at -128.6 ps. No setup violation
-was found.
+stopped with ``RSZ-0060`` at -128.6 ps. Every one of these paths started at an
+input port, whose minimum delay was taken from the ideal clock edge while the
+capturing flop sees the clock through five buffer levels. The same problem
+cost ``cit_rfu_rfe`` 592 hold buffers on 145 endpoints.
 
-Every one of these paths starts at an input port. The constraints launch an
-input at the ideal clock edge plus its minimum delay of 50 ps, while the
-capturing flop sees the clock through the propagated tree of five buffer
-levels. Inside ``cit_top`` the launching flop of the neighbouring unit sits
-behind the same tree, so the violation is an artefact of timing the unit
-alone. It is fixed in the constraints, not in the flow, for example by
-referring the port delays to a virtual clock whose source latency equals the
-insertion delay (a latency without ``-source`` is dropped after the clock
-tree). The constraints are shared by every run and were not changed here, so
-every unit with wide registered inputs will stop in the same way until then.
+With the minimum delays measured from the clock at one flop of the unit
+(Constraints), the clock tree step of both units found no hold violation and
+inserted no hold buffer. The figures below are the worst over both corners,
+from the flow's metrics after the clock tree (placement parasitics) and after
+global route. Neither unit has an antenna violation after global route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - Worst setup (ps)
+     - Worst hold (ps)
+     - Clock skew, setup and hold (ps)
+   * - ``cit_dma``
+     - clock tree
+     - +602.8
+     - +38.7
+     - 49.9 and 55.8
+   * - ``cit_dma``
+     - global route
+     - +534.6
+     - +40.1
+     - 38.0 and 40.8
+   * - ``cit_rfu_rfe``
+     - clock tree
+     - +443.2
+     - +38.3
+     - 31.2 and 33.8
+   * - ``cit_rfu_rfe``
+     - global route
+     - +365.6
+     - +40.8
+     - 29.7 and 28.2
+
+On the final layout of ``cit_rfu_rfe``, with extracted parasitics, the
+insertion delay of its tree (four buffers from the port to every flop) is
+80 to 100 ps at BC and 142 to 173 ps at WC. One fixed latency for the
+launching unit would therefore have been optimistic at BC or would have
+cost hold buffers at WC, while the reference pin follows the tree at each
+corner.
 
 Earlier result
 ~~~~~~~~~~~~~~
@@ -1076,7 +1264,9 @@ Not run
   synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
   stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout was run for ``cit_fp32_add`` only. ``cit_fmcu_dpu`` and ``cit_cmd``
-  were placed. The clock tree of ``cit_fmcu_dpu`` was built only for its
-  earlier version.
-* The gate-level test of the synthesized netlist has not been run.
+* Layout was run to the end for ``cit_fp32_add`` and the default
+  ``cit_rfu_rfe`` only, and ``cit_dma`` reached detailed route (Layout,
+  Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were placed. The clock tree of
+  ``cit_fmcu_dpu`` was built only for its earlier version.
+* At gate level the smoke test has run with ``cit_dma`` only, and the reset
+  check with ``cit_dma`` and ``cit_cmd`` (Gate level, Results).
