@@ -889,9 +889,9 @@ run. ``cit_cmd`` was synthesized for the gate-level check only.
      - not reached
      - not reached
      - not reached
-     - 89
-     - 1.2
-     - missed, still in detailed route at the deadline
+     - 150
+     - 9.9
+     - missed, detailed route stopped out of memory, not run a second time for time
    * - ``cit_rfu_rfe``
      - default
      - part of ``cit_rfu``
@@ -1073,12 +1073,14 @@ run. ``cit_cmd`` was synthesized for the gate-level check only.
 of setup at BC, and the router needed five iterations (4,396, 601, 470, 11
 and 0 violations). The time and memory columns count the finished steps.
 
-``cit_dma`` passed the clock tree step and global route and was still in the
-first iteration of detailed route, at 7.7 GB, at the deadline, so it is
-listed as missed. Its best figures are those after global route, +534.6 ps of
-setup and +40.1 ps of hold as the worst over both corners, with no antenna
-violation (below). Nothing in it had failed, so it was not started a second
-time.
+``cit_dma`` passed the clock tree step and global route. Its detailed route
+ended the first iteration after 37 minutes with 7,028 violations at 9.4 GB,
+and early in the second iteration the kernel stopped it (signal 9) at 9.9 GB,
+when the machine ran out of memory with the other builds. Its best figures
+are those after global route, +534.6 ps of setup and +40.1 ps of hold as the
+worst over both corners, with no antenna violation (below). A second attempt
+needs fewer router threads, and so less memory, and more than an hour, so it
+was not started.
 
 The other runs were not started. The default ``cit_rfu_rfe`` took 135
 minutes at this load, so ``cit_recip`` (23,960 cells) and the minimal
@@ -1265,8 +1267,8 @@ Not run
   stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
 * Layout was run to the end for ``cit_fp32_add`` and the default
-  ``cit_rfu_rfe`` only, and ``cit_dma`` reached detailed route (Layout,
-  Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were placed. The clock tree of
+  ``cit_rfu_rfe`` only. ``cit_dma`` reached detailed route, where it ran out
+  of memory (Layout, Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were placed. The clock tree of
   ``cit_fmcu_dpu`` was built only for its earlier version.
 * At gate level the smoke test has run with ``cit_dma`` only, and the reset
   check with ``cit_dma`` and ``cit_cmd`` (Gate level, Results).

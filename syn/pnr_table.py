@@ -78,7 +78,8 @@ def stopped_at(logs):
     last = steps[-1]
     if last.name.startswith("1_"):
         return "layout not started, synthesis only"
-    errors = [line.strip() for line in last.read_text(errors="replace").splitlines() if line.startswith("[ERROR")]
+    errors = [line.strip() for line in last.read_text(errors="replace").splitlines()
+              if line.startswith("[ERROR") or line.startswith("Command terminated by signal")]
     step = last.name.replace(".tmp", "").removesuffix(".log")
     return f"no final report, stopped in {step}" + (f": {errors[0]}" if errors else "")
 
