@@ -1197,10 +1197,10 @@ fields are checked only while their valid is high.
 Results
 ~~~~~~~
 
-We ran the checks below on the default build. ``cit_dma`` is the only whole
-unit with a finished layout, so it is the only unit through ``gate-test``.
-``cit_cmd`` was added for ``gate-reset`` because it drives the AXI4-Lite
-outputs and ``irq``.
+We ran the checks below on the default build. ``gate-test`` was run for
+``cit_dma`` only, started while its layout was still running. No whole unit
+has passed layout yet (Layout, Results). ``cit_cmd`` was added for
+``gate-reset`` because it drives the AXI4-Lite outputs and ``irq``.
 
 .. list-table::
    :header-rows: 1
@@ -1216,7 +1216,7 @@ outputs and ``irq``.
        ``m_axi_arvalid`` from the fifth cycle after reset
    * - ``cit_cmd``
      - 70,348
-     - not run, no layout
+     - not run
      - fail, ``m_axi_wlast`` is X from the fifth cycle of reset on
 
 The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took 48
