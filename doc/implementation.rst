@@ -863,9 +863,10 @@ Results
 
 The table is the output of ``make pnr-table`` at the deadline of this round,
 on 8 cores shared with other builds at a load average between 16 and 25. Each
-layout ran with ``SYN_CORES=3``, two at a time, in the order of
-``PNR_RUNS``. A run that was not started for lack of time is listed as not
-run. ``cit_cmd`` was synthesized for the gate-level check only.
+layout ran with ``SYN_CORES=3``, at most two at a time, in the order of
+``PNR_RUNS`` except as noted below. A run that was not started for lack of
+time is listed as not run. ``cit_cmd`` was synthesized for the gate-level
+check only.
 
 .. list-table::
    :header-rows: 1
@@ -928,25 +929,25 @@ run. ``cit_cmd`` was synthesized for the gate-level check only.
    * - ``cit_fp32_add``
      - default
      - part of ``cit_fmcu_dpu``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
+     - 2,508
+     - 2,507, 0
+     - 0
+     - +488.5
+     - +51.0
+     - 19
+     - 2.1
+     - pass
    * - ``cit_fp32_mul``
      - default
      - part of ``cit_pquant``
+     - 4,845
+     - not reached
+     - not reached
+     - not reached
+     - not reached
      - -
      - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
+     - missed, still in detailed route at the deadline
    * - ``cit_rfu_rowsum``
      - default
      - part of ``cit_rfu``
@@ -1082,10 +1083,11 @@ worst over both corners, with no antenna violation (below). A second attempt
 needs fewer router threads, and so less memory, and more than an hour, so it
 was not started.
 
-The other runs were not started. The default ``cit_rfu_rfe`` took 135
-minutes at this load, so ``cit_recip`` (23,960 cells) and the minimal
-``cit_rfu_rfe`` could not have finished in the time left, with at most two
-layouts at once.
+The default ``cit_rfu_rfe`` took 135 minutes at this load, so ``cit_recip``
+(23,960 cells) and the minimal ``cit_rfu_rfe`` could not have finished in
+the time left and were not started. The next two runs, ``cit_fp32_add`` and
+``cit_fp32_mul``, were run in their place. ``cit_fp32_add`` passes with
++104.9 ps of hold at WC and +1,318.9 ps of setup at BC. ``cit_fp32_mul`` was still in detailed route at the deadline.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
