@@ -941,13 +941,13 @@ check only.
      - default
      - part of ``cit_pquant``
      - 4,845
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - -
-     - -
-     - missed, still in detailed route at the deadline
+     - 4,664, 0
+     - 0
+     - +565.5
+     - +50.1
+     - 24
+     - 2.5
+     - pass
    * - ``cit_rfu_rowsum``
      - default
      - part of ``cit_rfu``
@@ -1087,7 +1087,7 @@ The default ``cit_rfu_rfe`` took 135 minutes at this load, so ``cit_recip``
 (23,960 cells) and the minimal ``cit_rfu_rfe`` could not have finished in
 the time left and were not started. The next two runs, ``cit_fp32_add`` and
 ``cit_fp32_mul``, were run in their place. ``cit_fp32_add`` passes with
-+104.9 ps of hold at WC and +1,318.9 ps of setup at BC. ``cit_fp32_mul`` was still in detailed route at the deadline.
++104.9 ps of hold at WC and +1,318.9 ps of setup at BC. ``cit_fp32_mul`` passes with +102.1 ps of hold at WC and +1,358.5 ps of setup at BC.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1268,7 +1268,7 @@ Not run
   synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
   stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout was run to the end for ``cit_fp32_add`` and the default
+* Layout was run to the end for ``cit_fp32_add``, ``cit_fp32_mul`` and the default
   ``cit_rfu_rfe`` only. ``cit_dma`` reached detailed route, where it ran out
   of memory (Layout, Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were placed. The clock tree of
   ``cit_fmcu_dpu`` was built only for its earlier version.
