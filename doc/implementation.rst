@@ -1268,9 +1268,10 @@ Not run
   synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
   stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout was run to the end for ``cit_fp32_add``, ``cit_fp32_mul`` and the default
-  ``cit_rfu_rfe`` only. ``cit_dma`` reached detailed route, where it ran out
-  of memory (Layout, Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were placed. The clock tree of
-  ``cit_fmcu_dpu`` was built only for its earlier version.
+* Layout was run to the end for ``cit_fp32_add``, ``cit_fp32_mul`` and the
+  default ``cit_rfu_rfe`` only. ``cit_dma`` reached detailed route, where it
+  ran out of memory (Layout, Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were
+  placed. The clock tree of ``cit_fmcu_dpu`` was built only for its earlier
+  version.
 * At gate level the smoke test has run with ``cit_dma`` only, and the reset
   check with ``cit_dma`` and ``cit_cmd`` (Gate level, Results).
