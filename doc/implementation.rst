@@ -1087,7 +1087,8 @@ The default ``cit_rfu_rfe`` took 135 minutes at this load, so ``cit_recip``
 (23,960 cells) and the minimal ``cit_rfu_rfe`` could not have finished in
 the time left and were not started. The next two runs, ``cit_fp32_add`` and
 ``cit_fp32_mul``, were run in their place. ``cit_fp32_add`` passes with
-+104.9 ps of hold at WC and +1,318.9 ps of setup at BC. ``cit_fp32_mul`` passes with +102.1 ps of hold at WC and +1,358.5 ps of setup at BC.
++104.9 ps of hold at WC and +1,318.9 ps of setup at BC, and ``cit_fp32_mul``
+with +102.1 ps of hold at WC and +1,358.5 ps of setup at BC.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
