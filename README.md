@@ -92,8 +92,9 @@ repository, with the make target named beside it.
 | `cit_cmd` after synthesis | no negative slack at 2,500 ps | +202.1 ps setup at WC, +36.2 ps hold at BC, 70,348 cells | `make synth UNIT=cit_cmd` |
 | `cit_fmcu` linked with its eight DPUs, after synthesis | no negative slack at 2,500 ps | +942.9 ps setup at WC, +30.8 ps hold at BC, 657,281 cells | `make synth UNIT=cit_fmcu` |
 | unit timing at 2,500 ps, slow corner | no negative slack | every finished unit run has positive slack except `cit_gbuf` after placement on its old crossbar; the whole block is not timed, see `doc/implementation.rst` | `make synth UNIT=...`, `make synth-part UNIT=...` |
-| layout | routed, no DRC, both corners met | met for `cit_fp32_add` only; `cit_dma` stops in clock-tree synthesis on input hold, and `cit_rfu_rfe` was stopped in detailed route | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,224 cycles); no other unit run, and the X-reset check did not finish | `make gate-test UNIT=cit_dma` |
+| layout | routed, no DRC, both corners met | met for `cit_rfu_rfe` (part of `cit_rfu`, 14,050 nets, 0 DRC, +427.6 ps setup at WC, +40.4 ps hold at BC), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps). `cit_dma` passed clock-tree synthesis and global route with no hold buffer (+534.6 / +40.1 ps) and its detailed route was stopped when the machine ran out of memory. The other 13 runs of the list were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
+| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles) | `make gate-test UNIT=cit_dma` |
+| gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | fails with `cit_dma` at gate level (`m_axi_wlast`, `m_axi_arvalid`) and with `cit_cmd` at gate level (`m_axi_wlast`, from the RTL of `cit_dma`) | `make gate-reset UNIT=...` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
 full block is above two million cells.
@@ -156,18 +157,24 @@ with its reason.
   old crossbar) is not yet replaced. The slot allocator's allocation ready
   still depends combinationally on the tile manager's request and is now
   the worst path of the unit.
-- No unit passes `make pnr` yet. `cit_dma` stops in clock-tree synthesis,
-  where the resizer reaches its buffer limit on about 1,900 hold
-  violations. They all start at input ports, whose minimum input delay of
-  50 ps is taken from the ideal clock while the receiving flops see the
-  inserted clock tree, so the constraints must budget the launching unit's
-  clock latency. `cit_rfu_rfe` passed clock-tree synthesis and global route
-  with no setup, hold or antenna violation, and was stopped in detailed
-  route. Only `cit_fp32_add` has a finished layout (Implementation, Layout).
-- Gate level: with the synthesized `cit_dma` inside `cit_top`, the smoke
-  test passes bit-exact (`make gate-test UNIT=cit_dma`). No other unit has
-  been run at gate level, and the X-reset check in Icarus did not finish for
-  any unit (Implementation, Gate level).
+- Layout is met for three of the 17 runs of `make pnr`: `cit_rfu_rfe`,
+  `cit_fp32_add` and `cit_fp32_mul`. The minimum port delays of a unit are
+  now measured from the clock at one of its own flops, so the clock tree no
+  longer needs hold buffers at the inputs. `cit_dma` passed clock-tree
+  synthesis and global route, and its detailed route was stopped by the
+  kernel when the machine ran out of memory (9.9 GB, shared with other
+  runs). The other 13 runs, among them `cit_sas`, `cit_cmd`, `cit_stmu`,
+  `cit_kvq` and the parts of `cit_gbuf`, were not run for time; each takes
+  about an hour per 30,000 cells here (Implementation, Layout).
+- The X-reset check fails. Started from all-X in Icarus, `m_axi_wlast`
+  stays unknown until the first write beat, because it is the `last` field
+  of the unreset head entry of the DMA's W queue (it must be reset or gated
+  with `m_axi_wvalid`). With the `cit_dma` netlist, `m_axi_arvalid` also
+  goes unknown, because the read step looks up the drain bit of an unreset
+  tag of a burst that is not valid (the term must be qualified with the
+  burst's valid, as the skip term is). In silicon both settle to a defined
+  value, but the check requires every control output known. The smoke test
+  with the `cit_dma` netlist is bit-exact (Implementation, Gate level).
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
