@@ -164,7 +164,7 @@ with its reason.
   synthesis and global route, and its detailed route was stopped by the
   kernel when the machine ran out of memory (9.9 GB, shared with other
   runs). The other 13 runs, among them `cit_sas`, `cit_cmd`, `cit_stmu`,
-  `cit_kvq` and the parts of `cit_gbuf`, were not run for time; each takes
+  `cit_kvq` and the parts of `cit_gbuf`, were not run for time. Each takes
   about an hour per 30,000 cells here (Implementation, Layout).
 - The X-reset check fails. Started from all-X in Icarus, `m_axi_wlast`
   stays unknown until the first write beat, because it is the `last` field
