@@ -59,9 +59,10 @@ SYN_PARTS_DIR = $(abspath $(BUILD))/syn/parts
 STA          ?= sta
 
 # Linking all four cores at once needs more memory than these machines have free, so a
-# core is linked and timed on its own and joins cit_top as a timing model of its ports.
+# core is linked and timed on its own and joins cit_top as a timing model of its ports. A
+# core alone is about 2.5 million cells, so its FMCU, RFU and Post join it the same way.
 # SYN_MODEL_PARTS= links the whole block instead.
-SYN_MODEL_PARTS ?= cit_core
+SYN_MODEL_PARTS ?= cit_core cit_fmcu cit_rfu cit_post
 SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models/$(SYN_BUILD)
 
 # Parts named in SYN_LINK_OPEN stay black boxes in a linked run, so the paths between the
@@ -75,7 +76,7 @@ syn_is_model  = $(and $(filter $(1),$(SYN_MODEL_PARTS)),$(filter-out $(1),$(UNIT
 syn_unique    = $(if $(1),$(firstword $(1)) $(call syn_unique,$(filter-out $(firstword $(1)),$(1))))
 syn_tree_all  = $(if $(call syn_is_model,$(1))$(filter $(1),$(SYN_LINK_OPEN)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree_all,$(part))) $(1))
 syn_tree      = $(call syn_unique,$(call syn_tree_all,$(1)))
-syn_models    = $(foreach part,$(SYN_PARTS_$(1)),$(if $(call syn_is_model,$(part)),$(part),$(call syn_models,$(part))))
+syn_models    = $(foreach part,$(filter-out $(SYN_LINK_OPEN),$(SYN_PARTS_$(1))),$(if $(call syn_is_model,$(part)),$(part),$(call syn_models,$(part))))
 SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(SYN_MODELS_DIR)/$(part))
 syn_variant   = $(if $(SYN_OPTIONS_$(1)),$(SYN_BUILD),common)
 syn_netlist   = $(SYN_PARTS_DIR)/$(call syn_variant,$(1))/$(1)/linked.v
