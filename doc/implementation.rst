@@ -337,6 +337,12 @@ sign-off does:
   parts below it are black boxes (the flow's ``SYNTH_BLACKBOXES``), so
   ``cit_fmcu``, ``cit_core`` and ``cit_top`` are synthesized with their own
   logic only.
+* The replicated arithmetic is split off the same way. The exponent unit
+  ``cit_rfu_rfe`` is a part of ``cit_rfu``, and ``cit_fp32_mul`` and
+  ``cit_recip`` are parts of ``cit_post``, ``cit_pquant`` and ``cit_kvq``.
+  Technology mapping of ``cit_rfu`` with its 17 exponent units inside had
+  not finished after 78 minutes, and ABC takes far less time on the pieces.
+  A part under several parents is synthesized once.
 * A part that a build option reaches is synthesized once per build, with the
   values that its parent passes in that build. Every other part is
   synthesized once for both builds.
@@ -361,15 +367,27 @@ sign-off does:
      - ``cit_fmcu_dpu``
      - once
      - 4
-   * - ``cit_rfu``
+   * - ``cit_rfu_rfe``
      - none
      - per build (``HAS_SKIP``)
+     - 68
+   * - ``cit_rfu``
+     - ``cit_rfu_rfe``
+     - per build (``HAS_SKIP``)
      - 4
-   * - ``cit_post``
+   * - ``cit_fp32_mul``, ``cit_recip``
      - none
+     - once
+     - see Runs
+   * - ``cit_post``
+     - ``cit_fp32_mul``, ``cit_recip``
      - per build (``HAS_INT8OUT``)
      - 4
-   * - ``cit_sas``, ``cit_pquant``
+   * - ``cit_pquant``
+     - ``cit_fp32_mul``, ``cit_recip``
+     - once
+     - 4
+   * - ``cit_sas``
      - none
      - once
      - 4
@@ -377,7 +395,11 @@ sign-off does:
      - ``cit_fmcu``, ``cit_rfu``, ``cit_post``, ``cit_sas``, ``cit_pquant``
      - per build (``HAS_SKIP``, ``HAS_INT8OUT``)
      - 4
-   * - ``cit_gbuf``, ``cit_kvq``, ``cit_dma``
+   * - ``cit_kvq``
+     - ``cit_fp32_mul``, ``cit_recip``
+     - once
+     - 1
+   * - ``cit_gbuf``, ``cit_dma``
      - none
      - once
      - 1
@@ -402,9 +424,10 @@ part that is the same in both builds, and leaves ``synth.log`` and
 ``timing.log`` there. A linked run writes ``link_timing.log`` and
 ``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give the
 cells and macros of every part, the worst setup and hold slack at each
-corner, the worst path into and out of every part, the ten worst setup
-endpoints at WC with their full paths, the ten worst hold endpoints at BC and
-every failing setup endpoint at WC.
+corner, the worst path into and out of every part (``CROSSING`` lines), the
+worst path from each part to each other part at the same level (``BETWEEN``
+lines), the ten worst setup endpoints at WC with their full paths, the ten
+worst hold endpoints at BC and every failing setup endpoint at WC.
 
 The timing is taken before placement, and three things follow from that:
 
@@ -432,12 +455,16 @@ the top run. ``SYN_MODEL_PARTS=`` links the whole netlist instead.
 Runs
 ~~~~
 
-Every run below read the RTL of commit 555b9c3 on the default build, under a
-load average between 30 and 45 and with the free memory of the machine at
-times below 1 GB. Times are wall clock on two cores, memory is the peak
-resident size of Yosys.
+The runs below read the RTL of this branch, the default build, between
+13:53 and 17:00 on 21 December, under a load average between 15 and 25 and
+with the free memory of the machine at times near zero. ``cit_fmcu_dpu``,
+``cit_fmcu`` and ``cit_stmu`` were taken from the earlier runs on commit
+555b9c3, because no file that they read has changed since. Times are wall
+clock on two cores, memory is the peak resident size of Yosys. The ``cit_rfu``
+row is for the RTL before its fix (below). ``cit_kvq`` was not synthesized
+on this RTL.
 
-.. list-table::
+.. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
 
    * - Part
@@ -446,7 +473,7 @@ resident size of Yosys.
      - Hold WC (ps)
      - Setup BC (ps)
      - Hold BC (ps)
-     - Time, memory
+     - Yosys time, memory
      - Target
    * - ``cit_fmcu_dpu``
      - 69,682
@@ -464,7 +491,79 @@ resident size of Yosys.
      - +44.1
      - 3 min 56 s, 0.4 GB
      - ``make synth-part UNIT=cit_fmcu``
-   * - ``cit_stmu`` (default)
+   * - ``cit_rfu_rfe``
+     - 14,662
+     - +908.0
+     - +47.3
+     - +1,575.4
+     - +47.6
+     - 1 min 10 s, 0.2 GB
+     - ``make synth-part UNIT=cit_rfu_rfe``
+   * - ``cit_rfu``, own logic
+     - 492,444 and 24 macros
+     - -11.7
+     - +70.3
+     - +1,394.3
+     - +19.1
+     - 26 min 31 s, 1.5 GB
+     - ``make synth-part UNIT=cit_rfu``
+   * - ``cit_fp32_mul``
+     - 4,845
+     - +856.5
+     - +103.1
+     - +1,443.8
+     - +50.9
+     - 39 s, 0.2 GB
+     - ``make synth-part UNIT=cit_fp32_mul``
+   * - ``cit_recip``
+     - 24,942
+     - +1,181.9
+     - +90.8
+     - +1,788.6
+     - +48.8
+     - 4 min 5 s, 0.2 GB
+     - ``make synth-part UNIT=cit_recip``
+   * - ``cit_post``, own logic
+     - 464,629 and 8 macros
+     - +950.0
+     - +15.1
+     - +1,407.4
+     - +7.2
+     - 51 min 42 s, 1.5 GB
+     - ``make synth-part UNIT=cit_post``
+   * - ``cit_pquant``, own logic
+     - 30,692 and 8 macros
+     - +1,262.6
+     - +40.1
+     - +1,870.5
+     - +2.4
+     - 2 min 31 s, 0.3 GB
+     - ``make synth-part UNIT=cit_pquant``
+   * - ``cit_sas``
+     - 79,990 and 148 macros
+     - -35.8
+     - +52.3
+     - +1,366.6
+     - +25.1
+     - 2 min 3 s, 0.3 GB
+     - ``make synth-part UNIT=cit_sas``
+   * - ``cit_core``, own logic
+     - 35
+     - +2,312.9
+     - +107.3
+     - +2,415.3
+     - +50.1
+     - 3 s, 0.2 GB
+     - ``make synth-part UNIT=cit_core``
+   * - ``cit_gbuf``
+     - 115,498 and 64 macros
+     - +1,042.7
+     - +54.5
+     - +1,542.2
+     - +7.5
+     - 3 min 35 s, 0.5 GB
+     - ``make synth UNIT=cit_gbuf``
+   * - ``cit_stmu``
      - 150,273
      - +635.3
      - +64.5
@@ -472,182 +571,283 @@ resident size of Yosys.
      - +34.8
      - 42 min, 0.7 GB
      - ``make synth-part UNIT=cit_stmu``
-   * - ``cit_cmd`` (default)
-     - 54,884
-     - +154.0
-     - +48.3
-     - +1,133.9
+   * - ``cit_dma``
+     - 31,051
+     - +1,081.1
+     - +73.1
+     - +1,319.8
+     - +36.8
+     - 1 min 57 s, 0.2 GB
+     - ``make synth-part UNIT=cit_dma``
+   * - ``cit_cmd``
+     - 70,348
+     - +202.1
+     - +35.3
+     - +1,136.4
      - +36.2
-     - 8 min 55 s, 0.7 GB
+     - 8 min 44 s, 0.8 GB
      - ``make synth-part UNIT=cit_cmd``
-
-None of these parts has a macro. The ``cit_fmcu_dpu`` figures match its unit
-run under Synthesis results. Timed alone, its worst path starts at a stage-1
-operand port with the 500 ps input budget. The worst paths of ``cit_stmu``
-run from the ``cmd_unit_drain`` port into the held-slot and drain flops
-(``slot_held_q``, ``drain_op``). Its address pipeline is not among its ten
-worst setup endpoints, so it keeps more than +652.4 ps at WC. The worst path
-of ``cit_cmd`` runs from the ``core_cmd_mac_active`` port into the
-performance counter ``u_regs.perf_count_q``. It keeps only +154.0 ps against
-the 500 ps input budget, less than a third of the period, so it must be
-checked again after placement.
-
-``make synth UNIT=cit_fmcu`` links the FMCU with its eight DPUs (657,281
-cells, no macros) and times it in 12 minutes at a peak of 3.3 GB in OpenSTA.
-No setup endpoint fails at WC. Here the stage-1
-operands of each DPU come from the select flops of ``cit_fmcu`` and no longer
-from a port with a 500 ps budget.
-
-.. list-table:: ``make synth UNIT=cit_fmcu``
-   :header-rows: 1
-
-   * - Check
-     - WC
-     - BC
-   * - Worst setup slack (ps)
-     - +942.9
-     - +1,753.4
-   * - Worst hold slack (ps)
-     - +40.6
+   * - ``cit_top``, own logic
+     - 15
+     - +2,370.8
+     - +67.2
+     - +2,443.3
      - +30.8
+     - 4 s, 0.2 GB
+     - ``make synth-part UNIT=cit_top``
 
-The worst setup path starts at a select flop of ``cit_fmcu``
-(``g_dpu[0].wide_s1[613]``) and runs through a lane multiplier and the part
-sum of DPU 0 into ``part_s2[127]``, with 1,537.6 ps of logic and no net
-above a fanout of 9. The ten worst setup endpoints at WC are that flop in all
-eight DPUs (+942.9 ps) and ``term_s7[85]`` of DPUs 0 and 1 (+943.9 ps), so
-the eight copies time alike. The ten worst hold endpoints at BC are the
-``control_q`` flops of DPU 0 (+30.8 ps).
+A part timed alone sees every input 500 ps after the clock edge, so its
+figures are the port budget's and not the block's. Two parts fail on their
+own:
 
-.. list-table:: Paths across the DPU boundary, ``make synth UNIT=cit_fmcu``
+* ``cit_rfu`` misses by 11.7 ps at two endpoints, the busy flags
+  ``slot_busy_q``. The path starts at the preparation buffer select
+  ``prep_buf_q``, which steers every score and slot word of the buffer.
+  Yosys carries it through a chain of 17 buffers (about 900 ps), and the
+  side word it selects drives the state RAM addresses of 16 macros
+  (800 ps in one cell) before the row-state compare that decides the start.
+  The start decision now reads its own copy of the select and compares the
+  two buffers' sides directly, and the bound checker asserts that the copies
+  agree. ``make test-rfu`` passes on both builds and ``make lint`` is clean.
+  Synthesized again with the fix, the part keeps +684.9 ps at WC with
+  493,697 cells and no failing endpoint, and its worst path now ends at the
+  read address of the l RAM (``make synth-part UNIT=cit_rfu``, 27 min 46 s,
+  1.5 GB).
+* ``cit_sas`` misses by up to 35.8 ps at 1,000 endpoints or more (the report
+  stops at 1,000), every one of them a flop of the V-scale store
+  ``u_kvbuf.g_v_side[1].u_v_scales``, a small ``cit_ram_1r1w`` kept as
+  flops. The worst path starts at the read pointer of the intake's return
+  queue (``u_intake.u_return.read_ptr[1]``) and passes 15 cells, 1,560 ps of
+  them in one NAND2 that drives the write enables of 51 words (241 fF). The
+  scheduler is not changed here.
+
+Linked runs
+~~~~~~~~~~~
+
+A core is about 2.5 million cells: ``cit_rfu`` linked is 741,681 and
+``cit_post`` 679,207, where the memory estimate above had assumed much
+less. Linked whole it would need more than 12 GB in OpenSTA, while the free
+memory of the machine was between 0 and 15 GB. ``cit_fmcu``, ``cit_rfu``
+and ``cit_post`` are therefore linked on their own, each writes a timing
+model, and ``cit_core`` is linked from the three models, ``cit_sas``,
+``cit_pquant`` with its multipliers and reciprocal, and its own logic
+(``SYN_MODEL_PARTS = cit_core cit_fmcu cit_rfu cit_post``). Paths inside a
+modelled part are timed in its own linked run only.
+
+.. list-table:: Linked parts, default build
    :header-rows: 1
 
-   * - Crossing
+   * - Run
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Time, memory of OpenSTA
+   * - ``make synth UNIT=cit_fmcu``, eight DPUs
+     - 657,281
+     - +942.9
+     - +40.6
+     - +1,753.4
+     - +30.8
+     - 7 min 13 s, 3.3 GB
+   * - ``make synth UNIT=cit_rfu``, 17 exponent units
+     - 741,681 and 24 macros
+     - -11.7
+     - +49.9
+     - +1,394.3
+     - -0.8
+     - 16 min 50 s, 3.8 GB
+   * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
+     - 679,207 and 8 macros
+     - +170.2
+     - +15.1
+     - +1,407.4
+     - +7.2
+     - timing done, model still being written at 17:00
+   * - ``make synth UNIT=cit_core``
+     - not run, because the Post model was not ready
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_core"``
+     - 367,181 and 64 macros
+     - +344.4
+     - +48.3
+     - +1,472.5
+     - +7.5
+     - 8 min 7 s, 2.0 GB
+
+The ``cit_rfu`` run linked the netlist before the fix, so its -11.7 ps is
+the path described above, which the fixed part no longer has. Its hold
+figure is a path that no part run saw: the output register of the rescale
+path's exponent unit (``u_rescale.u_exponent_unit``, a ``cit_rfu_rfe``)
+drives the data pins of the rescale RAM ``u_r_ram`` directly, and with an
+ideal clock its clock-to-output delay at BC is 0.8 ps short of the 50 ps
+hold time of the ``fakeregfile_64x64`` Liberty arcs. This is left to the
+hold repair after clock-tree synthesis and is not changed in RTL.
+
+In ``cit_post`` the worst path runs from the header pipeline
+(``header_pipe[0][246]``) into the first stage of all 16 quantizer
+multipliers (``g_quant.u_quant.g_lane[*].u_mul.part_low_s1``) and keeps
++170.2 ps, against +950.0 ps for the part alone with its multipliers as
+black boxes. It meets timing but keeps less than a tenth of the period, so
+it must be checked after placement.
+
+Because the core model was not ready, ``cit_top`` was linked with
+``cit_core`` and ``cit_kvq`` left as black boxes, so it times
+``cit_gbuf``, ``cit_stmu``, ``cit_dma``, ``cit_cmd`` and the top level's own
+logic together. No setup endpoint fails at WC. The ten worst setup endpoints
+are all inside ``cit_cmd``: the performance counter bits
+``u_regs.perf_count_q[63:56]`` and ``[127:126]``, from the busy flags
+``u_track.live_q`` through the 64-bit add (+344.4 ps to +523.5 ps, 37 cells
+on the worst path). The ten worst hold endpoints at BC are the bank macro
+addresses of ``cit_gbuf`` (+7.5 ps), as in the part alone.
+
+The paths between units that no part run saw:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
      - Setup WC (ps)
      - Hold BC (ps)
-   * - ``cit_fmcu`` select flops into the DPUs
+     - Target
+   * - ``cit_stmu`` addresses and requests into ``cit_dma``
+     - at least +1,396.2, the worst path into ``cit_dma`` (which starts
+       at ``m_axi_bid``)
+     - at least +59.6
+     - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_core"``
+   * - ``cit_cmd`` drain flags through the tile manager's alloc request into
+       the registered ``gbuf_stmu_alloc_ready``
+     - +737.9
+     - +47.9 (grant ready into the grant register)
+     - same
+   * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
+     - +601.5
+     - +50.9
+     - same
+   * - ``cit_gbuf`` to ``cit_stmu`` (``accept_enable`` into the residency
+       stage)
+     - +1,389.0
+     - +54.9
+     - same
+   * - QK/PV select flops of ``cit_fmcu`` into the first stage of the
+       8 x 128 lanes
      - +942.9
      - +38.7
-   * - DPU results to the ``fmcu_rfu_result`` port
-     - +1,895.5
-     - +65.5
+     - ``make synth UNIT=cit_fmcu``
+   * - the ``cit_sas`` beat into that select, ``cit_sas`` into ``cit_rfu``
+       and the accumulator, and the broadcast of a KV word from
+       ``cit_gbuf`` to the four cores
+     - not timed, because the core link did not run
+     -
+     -
+
+The ``BETWEEN`` lines of this run list only the pairs starting at
+``cit_cmd``, so the crossings above are taken from the ``CROSSING`` lines.
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-The free memory of the machine fell to between 0 and 1.3 GB three times
-during these runs. Each time we stopped parts of our own, and the parts
-below did not finish in the time available.
+One Yosys run at a time was allowed on this machine, and ``cit_post`` alone
+took 52 minutes. The following were not run or did not finish by 17:00:
 
 .. list-table::
    :header-rows: 1
 
    * - Part or run
      - State
-   * - ``cit_sas``
-     - fails in the flow's ``check -assert`` after 18 minutes, see below
-   * - ``cit_rfu`` (default)
-     - stopped after 1 hour 18 minutes in ABC, at 1.7 GB, when the free
-       memory fell to zero
-   * - ``cit_pquant``
-     - stopped twice for memory, the first time in ABC
-   * - ``cit_post`` (default)
-     - stopped once for memory before ABC, restarted, and still in Yosys'
-       coarse passes when this was written
-   * - ``cit_dma``
-     - started after ``cit_cmd``, not finished when this was written
-   * - ``cit_gbuf``, ``cit_kvq``, ``cit_core`` and ``cit_top`` own logic
-     - not started
-   * - every part of the minimal build
-     - not started
-   * - ``make synth UNIT=cit_core``, its timing model, and
-       ``make synth UNIT=cit_top`` for either build
-     - not run, because their parts are missing
-
-``cit_sas`` could not be synthesized on commit 555b9c3. In ``cit_sas_flow``
-the reset branch of ``flow_dispatch_p_row_groups`` loaded the input
-``dispatch_flow_p_claim_row_group``, which is not a constant, so Yosys
-inferred eight flops with an asynchronous load (``$_ALDFFE_PNP_``). ASAP7 has
-no such cell, and the flow stopped at ``check -assert`` with 8 unmapped cells.
-The counter now resets to zero. No PV dispatch reads it before the first P
-claim of its parity loads it, and every top-level test passes on the change.
-``cit_sas`` has not been synthesized again since. ``make elab`` did not
-catch this, because it checks for latches and not for asynchronous loads.
+   * - ``cit_kvq`` on this RTL
+     - not run, so the linked ``cit_top`` leaves it a black box
+       (``SYN_LINK_OPEN=cit_kvq``) and no path into or out of it is timed
+   * - every part of the minimal build (``cit_rfu_rfe``, ``cit_rfu``,
+       ``cit_post``, ``cit_cmd``, ``cit_stmu``, ``cit_core``, ``cit_top``)
+     - not run, so ``make synth UNIT=cit_top SYN_BUILD=minimal`` has not run
+   * - ``make synth UNIT=cit_rfu`` and its model on the fixed ``cit_rfu``
+     - not run. The linked core uses the model of the RTL before the fix,
+       whose port timing the fix does not touch
+   * - the parts of the rotation, V middles and FMCU latency 14 changes
+     - from the branch heads (``wt-core`` at 2db9466, ``wt-rot`` at 063dab1
+       merged with ``wt-vmid`` at a4c791e, whose RTL merged cleanly):
+       ``cit_sas`` (128,185 cells and 148 macros, -58.2 ps at WC, 1,000 or
+       more failing endpoints on the same V-scale path) and ``cit_pquant``
+       (30,290 cells and 8 macros, +1,242.5 ps) finished. ``cit_fmcu_dpu``
+       was still running at 17:00, and ``cit_fmcu``, ``cit_kvq`` and every
+       link of those branches were not started. Both ``wt-core`` and
+       ``wt-vmid`` set ``NUM_KV_SLOTS`` to 30, which changes the ports and
+       slot logic of ``cit_gbuf`` and ``cit_stmu``, so these two parts and
+       ``cit_top`` must also be synthesized again after the merge
+   * - ``make place UNIT=cit_gbuf`` on the current RTL
+     - stopped after 90 minutes, 55 of them in timing-driven global
+       placement (overflow 0.30), to free its 4.3 GB for the linked runs when
+       the free memory of the machine was at 3 GB
 
 Global buffer
 ~~~~~~~~~~~~~
 
-``cit_gbuf`` was taken whole, with its 16 banks and the crossbar, through
-synthesis (``make synth UNIT=cit_gbuf``, RTL of commit 0283dab).
+``cit_gbuf`` is synthesized whole, with its 16 banks, the crossbar and the
+slot allocator (``make synth UNIT=cit_gbuf``). The same netlist is the part
+of ``cit_top``. On the current RTL it has 115,498 cells and 64
+``fakeram7_256x256`` macros in 1.89E+05 um\ :sup:`2`, and Yosys took
+3 minutes 35 seconds at 0.46 GB.
 
-.. list-table::
+.. list-table:: ``make synth UNIT=cit_gbuf``
    :header-rows: 1
 
    * - Check
      - WC
      - BC
    * - Worst setup slack (ps)
-     - +812.7
-     - +1,176.2
+     - +1,042.7
+     - +1,542.2
    * - Worst hold slack (ps)
-     - +50.6
+     - +54.5
      - +7.5
 
-It has 103,742 cells and 64 ``fakeram7_256x256`` macros, and no setup
-endpoint fails at WC. The slot allocator has changed since that commit, and
-the current RTL synthesizes to 103,361 cells in 3 minutes
-(``make place UNIT=cit_gbuf``, synthesis step).
+The slot allocator's ``gbuf_stmu_alloc_ready`` is now a flop. Before, it
+was decoded from ``stmu_gbuf_alloc_class`` and ``stmu_gbuf_grant_ready`` in
+the same cycle and was the worst path of the unit (+841.4 ps, port to
+port). The registered ready rises when every slot class will have a free
+slot in the next cycle, or for a request that was already offered in this
+cycle and will have a free slot of its own class, because the handshake
+rule holds its class. It also waits for an empty grant register. A request
+of a full class therefore waits one cycle more, and two allocations are at
+least two cycles apart. In the tile manager's unit test, which uses the
+real allocator and cores without compute time, the 512-tile windowed grid
+(``whole_grid_512``) takes 3,113,040 cycles against 3,051,271 before (2.0%
+more), and the timed 4x32x32 job 275,477 against 275,467, with its
+utilization unchanged at 95.16% (``make test-stmu``).
 
-The synthesized netlist is flat, so only flops and macros keep their unit
-names. Each bank (``g_bank[i].u_bank``) holds 4 macros and 275 named cells,
-``u_xbar`` 1,984 named cells and ``u_slots`` 323. Yosys puts the 2,003 port
-bits and 103,742 cells in 1.87E+05 um\ :sup:`2`, macros included.
+The ten worst setup endpoints at WC now start at a decrement port and end
+in the allocator: the alloc ready flop (+1,042.7 ps), then the slot counts
+``u_slots.slot_count_q`` (+1,114.6 ps to +1,213.0 ps). Each runs from the
+generation compare of a decrement through the count update, and for the
+ready through the free-slot OR of the next cycle. No crossbar path is among
+them. The ten worst hold endpoints at BC (+7.5 ps) are the address pins of
+the bank macros, driven straight from ``request_row_s1`` in each bank. The
+fakeram Liberty files carry one set of arcs for both corners, so this
+figure is only as good as those arcs.
 
-The ten worst setup endpoints at WC after synthesis
-(``make synth UNIT=cit_gbuf``) are all port to port or port to flop, through
-the request arbitration:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Startpoint
-     - Endpoint
-     - Slack (ps)
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_dma_wr_ready``
-     - +812.7
-   * - ``core_gbuf_rd_req[15]``
-     - ``gbuf_kvq_wr_ready``
-     - +831.5
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[0]``
-     - +853.6
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[3]``
-     - +856.0
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[2]``
-     - +858.4
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[1]``
-     - +874.8
-   * - ``core_gbuf_rd_req[15]``
-     - ``gbuf_kvq_rd_ready``
-     - +931.1
-   * - ``stmu_gbuf_alloc_class[0]``
-     - ``gbuf_stmu_alloc_ready``
-     - +994.3
-   * - ``stmu_gbuf_alloc_class[0]``
-     - ``u_slots.slot_count_q[41]``
-     - +1,237.1
-   * - ``stmu_gbuf_alloc_class[0]``
-     - ``u_slots.slot_gen_q[67]``
-     - +1,242.6
-
-The ten worst hold endpoints at BC (+7.5 ps) are the address pins of the bank
-macros, driven straight from ``request_row_s1`` in each bank. The fakeram
-Liberty files carry one set of arcs for both corners, so this figure is only
-as good as those arcs.
+Review finding X5 (Design review) was checked against the crossbar. A core
+read takes its count of older writes from the write queue's count minus
+the write granted in the same cycle, so a write granted in the cycle the
+read is accepted is never counted, and the count then falls by one for
+every grant of that writer. The bound checker now compares every queued
+core read's count with a reference built from running totals of accepted
+and granted writes (``a_core_older_exact``). The unit test adds a directed
+case for every core: a read accepted in the cycle a DMA or quantizer write
+of its word is granted, and one with both writers queued on the word, where
+the waiting write must still be counted. All 12 cases are reached and
+pass, and ``make test-gbuf`` passes. With the grant left out of the count
+(the fault that X5 describes), the directed case and the bound assertion
+both fail at the first case, so the finding does not hold for this RTL.
+The slot proof passes (``make formal-gbuf_slots_safety``,
+``formal-gbuf_slots_cover``). Its harness now assumes the handshake rule of
+the alloc port, which the bound checker asserts in simulation, and covers
+an allocation accepted after a refused cycle.
 
 The first placement run was stopped after 41 minutes, 23 of them in the
 hierarchical macro placer, which made no visible progress on the flat
@@ -663,8 +863,9 @@ the flow sources for this unit only:
 With that script the macro step takes 13 seconds. The core stays at 40%
 utilization (473,772 um\ :sup:`2`), of which the macros cover 38%.
 
-``make place UNIT=cit_gbuf SYN_CORES=2`` ran as follows on the current RTL,
-under a load average between 17 and 34.
+The first complete placement, ``make place UNIT=cit_gbuf SYN_CORES=2``, ran
+on the crossbar before its request queues, under a load average between 17
+and 34.
 
 .. list-table::
    :header-rows: 1
@@ -693,8 +894,8 @@ under a load average between 17 and 34.
 
 The first timing-driven pass of global placement, at an overflow of 0.63,
 found 7,511 long wires and 9,231 slew violations and inserted 44,397 buffers
-on 9,861 nets, which grew the cell area by 28%, and left a worst slack of +97.8 ps with estimated wires.
-The routability pass that followed estimated a total routing overflow of
+on 9,861 nets, which grew the cell area by 28%, and left a worst slack of
++97.8 ps with estimated wires. The routability pass that followed estimated a total routing overflow of
 28,527.
 
 The routability pass could not reach its target and reverted to the least
@@ -722,6 +923,14 @@ arbitration, about 1,560 ps of logic and buffers between the 500 ps input
 and output budgets. Every path that starts or ends at a flop meets timing,
 the next worst by +134.7 ps. The reset paths meet recovery by +819.8 ps and
 removal by +108.0 ps.
+
+``make place UNIT=cit_gbuf`` was started again on the current RTL (request
+queues and registered alloc ready) and reused the synthesis above. Floorplan
+took 5 minutes 20 seconds at 0.9 GB and global placement without ports
+27 minutes 43 seconds at 1.2 GB. The run was stopped after 55 minutes of
+timing-driven global placement, at an overflow of 0.30 and 4.4 GB, to free
+memory for the linked runs (What did not finish). So the -81.2 ps placed
+figure of the old crossbar is not replaced yet.
 
 Open timing paths
 -----------------
