@@ -614,8 +614,8 @@ own:
   read address of the l RAM (``make synth-part UNIT=cit_rfu``, 27 min 46 s,
   1.5 GB).
 * ``cit_sas`` misses by up to 35.8 ps at 1,000 endpoints or more (the report
-  stops at 1,000), every one of them a flop of the V-scale store
-  ``u_kvbuf.g_v_side[1].u_v_scales``, a small ``cit_ram_1r1w`` kept as
+  stops at 1,000), every one of them a flop of the V-scale stores
+  ``u_kvbuf.g_v_side[*].u_v_scales``, each a small ``cit_ram_1r1w`` kept as
   flops. The worst path starts at the read pointer of the intake's return
   queue (``u_intake.u_return.read_ptr[1]``) and passes 15 cells, 1,560 ps of
   them in one NAND2 that drives the write enables of 51 words (241 fF). The
@@ -664,14 +664,14 @@ modelled part are timed in its own linked run only.
      - +15.1
      - +1,407.4
      - +7.2
-     - timing done, model still being written at 17:00
-   * - ``make synth UNIT=cit_core``
-     - not run, because the Post model was not ready
-     -
-     -
-     -
-     -
-     -
+     - 36 min 11 s, 3.5 GB
+   * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
+     - 218,004 and 156 macros, and the three models
+     - -35.8
+     - +49.2
+     - +1,306.2
+     - +2.4
+     - timing done, core model not written by 17:05
    * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_core"``
      - 367,181 and 64 macros
      - +344.4
@@ -695,6 +695,10 @@ multipliers (``g_quant.u_quant.g_lane[*].u_mul.part_low_s1``) and keeps
 +170.2 ps, against +950.0 ps for the part alone with its multipliers as
 black boxes. It meets timing but keeps less than a tenth of the period, so
 it must be checked after placement.
+
+The core link fails only inside ``cit_sas``, on the V-scale path of the part
+alone (-35.8 ps). Its worst hold endpoint (+2.4 ps at BC) is inside
+``cit_pquant``, as in the part alone.
 
 Because the core model was not ready, ``cit_top`` was linked with
 ``cit_core`` and ``cit_kvq`` left as black boxes, so it times
@@ -739,10 +743,31 @@ The paths between units that no part run saw:
      - +942.9
      - +38.7
      - ``make synth UNIT=cit_fmcu``
-   * - the ``cit_sas`` beat into that select, ``cit_sas`` into ``cit_rfu``
-       and the accumulator, and the broadcast of a KV word from
-       ``cit_gbuf`` to the four cores
-     - not timed, because the core link did not run
+   * - every path out of ``cit_sas``, the QK/PV beat into the select of
+       ``cit_fmcu`` among them
+     - at least +1,201.0, the worst path out of ``cit_sas`` (from the
+       ``cmd_unit_drain`` port to ``cit_post``)
+     - at least +61.7 (``sas_fmcu_beat`` into the FMCU model)
+     - ``make synth UNIT=cit_core``
+   * - FMCU results into ``cit_rfu``
+     - +1,166.0
+     - +118.4
+     - same
+   * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
+       address)
+     - +1,296.1
+     - +112.9
+     - same
+   * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
+     - +1,896.6 and +1,345.3
+     - +121.2 and +50.3
+     - same
+   * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
+     - +1,205.9
+     - +36.7
+     - same
+   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
+     - not timed, because the top link with the core model did not run
      -
      -
 
@@ -769,6 +794,8 @@ took 52 minutes. The following were not run or did not finish by 17:00:
    * - ``make synth UNIT=cit_rfu`` and its model on the fixed ``cit_rfu``
      - not run. The linked core uses the model of the RTL before the fix,
        whose port timing the fix does not touch
+   * - ``make synth UNIT=cit_top`` with the core model
+     - not run, because the core model was not written in time
    * - the parts of the rotation, V middles and FMCU latency 14 changes
      - from the branch heads (``wt-core`` at 2db9466, ``wt-rot`` at 063dab1
        merged with ``wt-vmid`` at a4c791e, whose RTL merged cleanly):
