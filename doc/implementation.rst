@@ -697,8 +697,10 @@ black boxes. It meets timing but keeps less than a tenth of the period, so
 it must be checked after placement.
 
 The core link fails only inside ``cit_sas``, on the V-scale path of the part
-alone (-35.8 ps). Its worst hold endpoint (+2.4 ps at BC) is inside
-``cit_pquant``, as in the part alone.
+alone (-35.8 ps): its ten worst setup endpoints at WC are the flops
+``u_sas/u_kvbuf.g_v_side[1].u_v_scales.g_model.memory[14][53:45]`` and
+their neighbours. Its ten worst hold endpoints at BC are the data pins of
+the ``u_wait_data`` RAM of ``cit_pquant`` (+2.4 ps), as in the part alone.
 
 Because the core model was not ready, ``cit_top`` was linked with
 ``cit_core`` and ``cit_kvq`` left as black boxes, so it times
