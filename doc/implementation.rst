@@ -679,6 +679,13 @@ modelled part are timed in its own linked run only.
      - +1,472.5
      - +7.5
      - 8 min 7 s, 2.0 GB
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``, four core models
+     - 367,181 and 64 macros, and the core models
+     - +155.3
+     - +48.3
+     - +1,369.0
+     - +7.5
+     - timing done at 17:05
 
 The ``cit_rfu`` run linked the netlist before the fix, so its -11.7 ps is
 the path described above, which the fixed part no longer has. Its hold
@@ -702,7 +709,14 @@ alone (-35.8 ps): its ten worst setup endpoints at WC are the flops
 their neighbours. Its ten worst hold endpoints at BC are the data pins of
 the ``u_wait_data`` RAM of ``cit_pquant`` (+2.4 ps), as in the part alone.
 
-Because the core model was not ready, ``cit_top`` was linked with
+With the four core models (``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``)
+no setup endpoint fails at WC. The worst path runs from the zero threshold
+register ``u_cmd/u_regs.cmd_core_zero_threshold`` into the threshold input of
+the cores, which fans out to the 17 exponent units of each, and keeps
++155.3 ps, so it must be checked after placement. The figures below without
+the core models come from the first top-level link.
+
+Before the core model was ready, ``cit_top`` was linked with
 ``cit_core`` and ``cit_kvq`` left as black boxes, so it times
 ``cit_gbuf``, ``cit_stmu``, ``cit_dma``, ``cit_cmd`` and the top level's own
 logic together. No setup endpoint fails at WC. The ten worst setup endpoints
@@ -769,9 +783,13 @@ The paths between units that no part run saw:
      - +36.7
      - same
    * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
-     - not timed, because the top link with the core model did not run
-     -
-     -
+     - at least +1,389.0, the worst path out of ``cit_gbuf``
+     - at least +54.9
+     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
+   * - the zero threshold register of ``cit_cmd`` into the four cores
+     - +155.3, the worst path of the block outside ``cit_sas``
+     - +48.7 or more
+     - same
 
 The ``BETWEEN`` lines of this run list only the pairs starting at
 ``cit_cmd``, so the crossings above are taken from the ``CROSSING`` lines.
@@ -796,8 +814,9 @@ took 52 minutes. The following were not run or did not finish by 17:00:
    * - ``make synth UNIT=cit_rfu`` and its model on the fixed ``cit_rfu``
      - not run. The linked core uses the model of the RTL before the fix,
        whose port timing the fix does not touch
-   * - ``make synth UNIT=cit_top`` with the core model
-     - not run, because the core model was not written in time
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
+     - its summary and crossings were read at 17:05, the ten worst paths
+       and the ``BETWEEN`` lines were not
    * - the parts of the rotation, V middles and FMCU latency 14 changes
      - from the branch heads (``wt-core`` at 2db9466, ``wt-rot`` at 063dab1
        merged with ``wt-vmid`` at a4c791e, whose RTL merged cleanly):
