@@ -736,10 +736,10 @@ The paths between units that no part run saw:
      - Hold BC (ps)
      - Target
    * - ``cit_stmu`` addresses and requests into ``cit_dma``
-     - at least +1,396.2, the worst path into ``cit_dma`` (which starts
-       at ``m_axi_bid``)
+     - at least +1,272.3, the worst path through the inputs of ``cit_dma``
+       with the core models (+1,396.2 without them)
      - at least +59.6
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_core"``
+     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
    * - ``cit_cmd`` drain flags through the tile manager's alloc request into
        the registered ``gbuf_stmu_alloc_ready``
      - +737.9
