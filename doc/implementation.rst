@@ -742,7 +742,7 @@ The paths between units that no part run saw:
      - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
    * - ``cit_cmd`` drain flags through the tile manager's alloc request into
        the registered ``gbuf_stmu_alloc_ready``
-     - +737.9
+     - +593.8 (+737.9 without the core models)
      - +47.9 (grant ready into the grant register)
      - same
    * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
