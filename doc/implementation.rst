@@ -822,9 +822,10 @@ took 52 minutes. The following were not run or did not finish by 17:00:
        merged with ``wt-vmid`` at a4c791e, whose RTL merged cleanly):
        ``cit_sas`` (128,185 cells and 148 macros, -58.2 ps at WC, 1,000 or
        more failing endpoints on the same V-scale path) and ``cit_pquant``
-       (30,290 cells and 8 macros, +1,242.5 ps) finished. ``cit_fmcu_dpu``
-       was still running at 17:00, and ``cit_fmcu``, ``cit_kvq`` and every
-       link of those branches were not started. Both ``wt-core`` and
+       (30,290 cells and 8 macros, +1,242.5 ps) finished, and so did
+       ``cit_fmcu_dpu`` at 17:04 (90,166 cells, +557.4 ps at WC, no failing
+       endpoint, 12 min 26 s). ``cit_fmcu``, ``cit_kvq`` and every link of
+       those branches were not started. Both ``wt-core`` and
        ``wt-vmid`` set ``NUM_KV_SLOTS`` to 30, which changes the ports and
        slot logic of ``cit_gbuf`` and ``cit_stmu``, so these two parts and
        ``cit_top`` must also be synthesized again after the merge
