@@ -87,11 +87,15 @@ repository, with the make target named beside it.
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.0% of lines and 98.1% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 73,843 before, 69,682 after, slack +545.5 ps at WC | `make synth UNIT=cit_fmcu_dpu` |
-| `cit_gbuf` (banks and crossbar with request queues) after synthesis | no negative slack at 2,500 ps | +841.4 ps setup at WC, +7.5 ps hold at BC, 114,187 cells, 64 macros | `make synth UNIT=cit_gbuf` |
+| `cit_gbuf` (banks, crossbar with request queues, registered alloc ready) after synthesis | no negative slack at 2,500 ps | +1,042.7 ps setup at WC, +7.5 ps hold at BC, 115,498 cells, 64 macros | `make synth UNIT=cit_gbuf` |
 | `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -81.2 ps setup at WC (missed, 2 endpoints) on the crossbar before its request queues; not rerun | `make place UNIT=cit_gbuf` |
 | `cit_cmd` after synthesis | no negative slack at 2,500 ps | +202.1 ps setup at WC, +36.2 ps hold at BC, 70,348 cells | `make synth UNIT=cit_cmd` |
 | `cit_fmcu` linked with its eight DPUs, after synthesis | no negative slack at 2,500 ps | +942.9 ps setup at WC, +30.8 ps hold at BC, 657,281 cells | `make synth UNIT=cit_fmcu` |
-| unit timing at 2,500 ps, slow corner | no negative slack | every finished unit run has positive slack except `cit_gbuf` after placement on its old crossbar; the whole block is not timed, see `doc/implementation.rst` | `make synth UNIT=...`, `make synth-part UNIT=...` |
+| `cit_rfu` after synthesis | no negative slack at 2,500 ps | +684.9 ps setup at WC, 493,697 cells, after its row-group start got its own copy of the buffer select (-11.7 ps before) | `make synth UNIT=cit_rfu` |
+| `cit_post` after synthesis | no negative slack at 2,500 ps | +170.2 ps setup at WC, +7.2 ps hold at BC, 679,207 cells | `make synth UNIT=cit_post` |
+| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | -35.8 ps setup at WC inside `cit_sas` (missed), +2.4 ps hold at BC, 218,004 cells and 156 macros outside the models, on the RTL before the V middles; `cit_sas` with the V middles alone gives -58.2 ps (128,185 cells) | `make synth UNIT=cit_core` |
+| `cit_top` linked, four core models, `cit_kvq` left open | no negative slack at 2,500 ps | +155.3 ps setup at WC, +7.5 ps hold at BC, 367,181 cells and 64 macros outside the models; paths between units keep at least +942.9 ps (operand select into the DPUs), +1,389.0 ps (KV broadcast to four cores), +1,166.0 ps (FMCU to RFU), +1,272.3 ps (tile manager to DMA). Minimal build not run | `make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq` |
+| unit timing at 2,500 ps, slow corner | no negative slack | every finished unit run has positive slack except `cit_sas` (-58.2 ps, Known issues) and `cit_gbuf` after placement on its old crossbar; see `doc/implementation.rst`, Whole block | `make synth UNIT=...`, `make synth-part UNIT=...` |
 | layout | routed, no DRC, both corners met | met for `cit_rfu_rfe` (part of `cit_rfu`, 14,050 nets, 0 DRC, +427.6 ps setup at WC, +40.4 ps hold at BC), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps). `cit_dma` passed clock-tree synthesis and global route with no hold buffer (+534.6 / +40.1 ps) and its detailed route was stopped when the machine ran out of memory. The other 13 runs of the list were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
 | gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles) | `make gate-test UNIT=cit_dma` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | fails with `cit_dma` at gate level (`m_axi_wlast`, `m_axi_arvalid`) and with `cit_cmd` at gate level (`m_axi_wlast`, from the RTL of `cit_dma`) | `make gate-reset UNIT=...` |
@@ -140,23 +144,25 @@ with its reason.
   stopped for time on a machine shared with the CI rehearsal. The last full
   figure, 97.02%, is from the RTL before the FMCU went from 12 to 14 cycles,
   and one pass alone is 21 cycles slower than before (90.58%).
-- The full block has not been timed. `make synth UNIT=cit_top` now
-  synthesizes every distinct unit in its own run with its sub-units as black
-  boxes, links the netlists and times them in OpenSTA, with a timing model
-  per core. Only `cit_fmcu_dpu`, `cit_fmcu` (linked with its eight DPUs, no
-  failing path), `cit_stmu`, `cit_cmd`, `cit_gbuf` and `cit_gbuf_xbar`
-  finished. `cit_rfu`, `cit_pquant`, `cit_post` and `cit_dma` were stopped
-  for memory or time on a machine shared with other builds, so the core and
-  top-level links, the timing-model path and the minimal build have never
-  run, and the paths between units (the KV broadcast to the cores, the
-  scheduler to the RFU and the accumulator, the tile manager's addresses
-  into the DMA) are untimed (Implementation, Whole block).
-- The crossbar fix of `cit_gbuf` (request queues, read latency 5) is built,
-  and `cit_gbuf` keeps +841.4 ps at the slow corner after synthesis, but its
-  placement was not run again, so the last placed figure (-81.2 ps, on the
-  old crossbar) is not yet replaced. The slot allocator's allocation ready
-  still depends combinationally on the tile manager's request and is now
-  the worst path of the unit.
+- The whole block is timed only in part, and `cit_sas` misses. `make synth
+  UNIT=cit_top` synthesizes every distinct unit in its own run, links the
+  netlists and times them in OpenSTA with a timing model per core, and the
+  FMCU, RFU and Post join each core as timing models, because a core is
+  about 2.5 million cells. On the default build the top-level link passes
+  at +155.3 ps with `cit_kvq` left open (`SYN_LINK_OPEN=cit_kvq`), and the
+  paths between units keep at least +942.9 ps. The core link misses by 35.8
+  ps inside `cit_sas`, and by 58.2 ps on this release's `cit_sas` alone: the
+  intake's return-FIFO read pointer drives the write enables of 51 words of
+  the V-scale store through one gate (15 cells, 1,560 ps in one NAND2), which
+  needs a registered, duplicated write enable. `cit_kvq` with the rotation
+  and the V middles, `cit_fmcu` linked on this release's DPU (the DPU alone
+  keeps +557.4 ps, 90,166 cells) and every unit of the minimal build were
+  not run (Implementation, Whole block).
+- The placement of `cit_gbuf` was not run again on its new crossbar (it was
+  stopped in global placement to free memory), so the last placed figure
+  (-81.2 ps, on the old crossbar) is not yet replaced. The allocation ready
+  is now a flop, so a request for a class without a free slot waits one
+  more cycle and two allocations are at least two cycles apart.
 - Layout is met for three of the 17 runs of `make pnr`: `cit_rfu_rfe`,
   `cit_fp32_add` and `cit_fp32_mul`. The minimum port delays of a unit are
   now measured from the clock at one of its own flops, so the clock tree no
