@@ -401,10 +401,11 @@ checked against the RTL, and the other rows were not.
        granted may count that write as still queued, so its count never
        reaches zero and the core waits forever.
      - medium
-     - Open. Not checked against the RTL. The global-buffer unit test holds
-       core reads behind older writes 11,964 times without a hang.
-     - A directed global-buffer test of the same-cycle case and an
-       assertion on the count.
+     - Refuted against the RTL. The crossbar subtracts a write granted in
+       the same cycle when it counts the writes ahead of a core read. The
+       checker now asserts that count exactly, and a planted copy of the
+       fault fails both the assertion and the directed cases.
+     - ``make test-gbuf``: 12 directed same-cycle cases, all reached.
    * - X6
      - The buffer's read latency is given as 4 in Pipeline latencies and 5
        in Global buffer.
