@@ -1008,31 +1008,19 @@ The last placement of the global buffer (-81.2 ps at WC, above) missed on
 the combinational path from a quantizer read request through the crossbar's
 arbitration to a core's read ready. The crossbar now queues every client's
 requests ahead of the arbitration, so every crossbar ready is a flop, and the
-read latency went from 4 to 5 cycles (Microarchitecture, Global buffer).
-After synthesis ``cit_gbuf`` keeps +841.4 ps of setup at WC and +7.5 ps of
-hold at BC with 114,187 cells and 64 macros (``make synth UNIT=cit_gbuf``),
-and no crossbar path is among its ten worst. Its placement has not been run
-again, so the fix is not yet confirmed with wires. The slot allocator's
-``gbuf_stmu_alloc_ready`` still depends combinationally on
-``stmu_gbuf_alloc_class`` and ``stmu_gbuf_grant_ready``, and is now the
-worst path of the unit. No timing exception is set.
+read latency went from 4 to 5 cycles (Microarchitecture, Global buffer). The
+slot allocator's ``gbuf_stmu_alloc_ready`` is now a flop as well. After
+synthesis ``cit_gbuf`` keeps +1,042.7 ps of setup at WC and +7.5 ps of hold
+at BC with 115,498 cells and 64 macros (``make synth UNIT=cit_gbuf``). Its
+placement was stopped in global placement to free memory, so the fix is not
+yet confirmed with wires. No timing exception is set.
 
-The operand select of ``cit_fmcu`` is now timed. The QK/PV select from the
-scheduler's beat into the stage-1 flops of all 8 x 128 lanes keeps
-+1,654.6 ps at WC against the 500 ps input budget
-(``make synth-part UNIT=cit_fmcu``), and the stage-1 flops into the
-multipliers of the eight DPUs keep +942.9 ps (``make synth UNIT=cit_fmcu``). The
-following paths are still untimed, because the parts on them did not finish
-synthesis (see Whole block):
-
-* The beat from ``cit_sas`` into that select, which is timed only against
-  the port budget.
-* Every path of ``cit_top`` that crosses a unit boundary, the broadcast of a
-  KV word from the global buffer to the four cores among them.
-* The paths between ``cit_sas``, ``cit_rfu`` and the output accumulator.
-* The address pipeline of ``cit_stmu`` into ``cit_dma``. Inside
-  ``cit_stmu`` it keeps more than +652.4 ps at WC
-  (``make synth-part UNIT=cit_stmu``).
+The paths between units are timed in the links of Whole block. The one that
+misses is inside ``cit_sas``: the intake's return-FIFO read pointer drives
+the write enables of 51 words of the local V-scale store through one NAND2
+(-35.8 ps at WC in the core link, -58.2 ps on ``cit_sas`` with the V
+middles). It needs a registered write enable per store, duplicated for the
+fanout, and that change has not been made.
 
 Layout
 ------
