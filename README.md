@@ -70,6 +70,10 @@ with `CIT_HAS_STA`, `CIT_HAS_SKIP` and `CIT_HAS_INT8OUT` at 0 is
 Every figure below was measured in simulation or in the flow on this
 repository, with the make target named beside it.
 
+This is not yet release 1.0. The layout of most units, the X-reset check, the
+timing fix of `cit_sas` and the minimal-build synthesis are open, and the
+missed targets are listed under Known issues.
+
 | item | requirement | measured | make target |
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,475 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the rotation and the V middles (FMCU latency 12). With them (FMCU latency 14) the full run was not finished; one pass alone (one head, 512 queries) takes 144,709 busy cycles against 144,688 before (90.58%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
@@ -199,14 +203,15 @@ with its reason.
   with abc pdr in 1,000 seconds. Every property of the DMA, FIFO and
   slot-allocator proofs also runs as a concurrent assertion in the bound
   checkers at the full sizes.
-- CI time is not shown at the half hour. The last rehearsal of `.ci/run` on
-  a clean clone of this release shared the machine with two windowed
-  simulations. It passed lint, elaboration, the unit tests, the 53
-  top-level tests of both builds, the 16 proofs and the error-bound report,
-  the mutants, and coverage after one exclusion was re-pointed to its moved
-  line. The pass took about 40 minutes, most of the tail in the two
-  abort-drain mutant rows, whose fault forces a full rebuild of the
-  top-level model.
+- CI time is above the half hour. The last landed CI run took 1,960 s, and
+  this release adds nine top-level tests to the default build, nine to the
+  minimal build (the three abort tests take 5 to 13 minutes each on a loaded
+  machine), two unit tests and eight mutant rows. Its rehearsal of `.ci/run`
+  shared the machine with layout and synthesis runs and was not timed to
+  the end. The first attempt stopped on the DMA unit test, which still
+  assumed 416-word KV slots, and the rerun on the same tree passed lint,
+  elaboration, the unit tests, the 19 minimal-build tests, the 16 proofs
+  and the error-bound report before this text was written.
 - Mutants M38 and M41 are waived, each with its reason in Verification,
   Mutants. M38 (the INT8 scale stage's round flag reset to 1) survives
   `make test-post` until a test resets Post between a row group and the next
