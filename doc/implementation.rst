@@ -87,10 +87,30 @@ each side of a port keeps a fifth of the period.
      - 500 ps and 50 ps on every input but ``clk``
    * - Output delay, maximum and minimum
      - 500 ps and 20 ps on every output
+   * - Reference of the maximum delays
+     - ``clk_ideal``, a virtual clock of 2,500 ps
+   * - Reference of the minimum delays
+     - ``clk`` at the clock pin of one flop of the unit, or ``clk_ideal`` at
+       ``cit_top``
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 2 fF
+
+Inside ``cit_top`` the flop on the far side of a unit port sits behind the
+same clock tree as the unit's own flops. The minimum delays of a unit are
+therefore measured from the clock at one of its flops (``-reference_pin``),
+the first flop that the netlist connects directly to ``clk``. Before the clock
+tree that pin sees the ideal edge, and after it the minimum delays follow the
+insertion delay of the tree at each corner. The skew between that flop and the
+others of the unit comes out of the 50 ps and 20 ps. Measured from the ideal
+edge, every registered input of ``cit_dma`` missed hold by the tree latency
+after the clock tree (Layout, Hold at the clock tree).
+
+OpenSTA keeps one reference pin for both delays of a port on one clock, so the
+maximum delays are set on ``clk_ideal``. A virtual clock has no tree, so they
+stay at the ideal edge with the same values as before. At ``cit_top`` the ports
+meet logic outside the block, and both delays refer to ``clk_ideal``.
 
 There is one exception. At ``cit_top`` the ``rst_n`` port is a false path,
 because it asserts asynchronously and is released through ``cit_reset_sync``.
@@ -337,6 +357,12 @@ sign-off does:
   parts below it are black boxes (the flow's ``SYNTH_BLACKBOXES``), so
   ``cit_fmcu``, ``cit_core`` and ``cit_top`` are synthesized with their own
   logic only.
+* The replicated arithmetic is split off the same way. The exponent unit
+  ``cit_rfu_rfe`` is a part of ``cit_rfu``, and ``cit_fp32_mul`` and
+  ``cit_recip`` are parts of ``cit_post``, ``cit_pquant`` and ``cit_kvq``.
+  Technology mapping of ``cit_rfu`` with its 17 exponent units inside had
+  not finished after 78 minutes, and ABC takes far less time on the pieces.
+  A part under several parents is synthesized once.
 * A part that a build option reaches is synthesized once per build, with the
   values that its parent passes in that build. Every other part is
   synthesized once for both builds.
@@ -361,15 +387,27 @@ sign-off does:
      - ``cit_fmcu_dpu``
      - once
      - 4
-   * - ``cit_rfu``
+   * - ``cit_rfu_rfe``
      - none
      - per build (``HAS_SKIP``)
+     - 68
+   * - ``cit_rfu``
+     - ``cit_rfu_rfe``
+     - per build (``HAS_SKIP``)
      - 4
-   * - ``cit_post``
+   * - ``cit_fp32_mul``, ``cit_recip``
      - none
+     - once
+     - see Runs
+   * - ``cit_post``
+     - ``cit_fp32_mul``, ``cit_recip``
      - per build (``HAS_INT8OUT``)
      - 4
-   * - ``cit_sas``, ``cit_pquant``
+   * - ``cit_pquant``
+     - ``cit_fp32_mul``, ``cit_recip``
+     - once
+     - 4
+   * - ``cit_sas``
      - none
      - once
      - 4
@@ -377,7 +415,11 @@ sign-off does:
      - ``cit_fmcu``, ``cit_rfu``, ``cit_post``, ``cit_sas``, ``cit_pquant``
      - per build (``HAS_SKIP``, ``HAS_INT8OUT``)
      - 4
-   * - ``cit_gbuf``, ``cit_kvq``, ``cit_dma``
+   * - ``cit_kvq``
+     - ``cit_fp32_mul``, ``cit_recip``
+     - once
+     - 1
+   * - ``cit_gbuf``, ``cit_dma``
      - none
      - once
      - 1
@@ -402,9 +444,10 @@ part that is the same in both builds, and leaves ``synth.log`` and
 ``timing.log`` there. A linked run writes ``link_timing.log`` and
 ``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give the
 cells and macros of every part, the worst setup and hold slack at each
-corner, the worst path into and out of every part, the ten worst setup
-endpoints at WC with their full paths, the ten worst hold endpoints at BC and
-every failing setup endpoint at WC.
+corner, the worst path into and out of every part (``CROSSING`` lines), the
+worst path from each part to each other part at the same level (``BETWEEN``
+lines), the ten worst setup endpoints at WC with their full paths, the ten
+worst hold endpoints at BC and every failing setup endpoint at WC.
 
 The timing is taken before placement, and three things follow from that:
 
@@ -432,12 +475,16 @@ the top run. ``SYN_MODEL_PARTS=`` links the whole netlist instead.
 Runs
 ~~~~
 
-Every run below read the RTL of commit 555b9c3 on the default build, under a
-load average between 30 and 45 and with the free memory of the machine at
-times below 1 GB. Times are wall clock on two cores, memory is the peak
-resident size of Yosys.
+The runs below read the RTL of this branch, the default build, between
+13:53 and 17:00 on 21 December, under a load average between 15 and 25 and
+with the free memory of the machine at times near zero. ``cit_fmcu_dpu``,
+``cit_fmcu`` and ``cit_stmu`` were taken from the earlier runs on commit
+555b9c3, because no file that they read has changed since. Times are wall
+clock on two cores, memory is the peak resident size of Yosys. The ``cit_rfu``
+row is for the RTL before its fix (below). ``cit_kvq`` was not synthesized
+on this RTL.
 
-.. list-table::
+.. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
 
    * - Part
@@ -446,7 +493,7 @@ resident size of Yosys.
      - Hold WC (ps)
      - Setup BC (ps)
      - Hold BC (ps)
-     - Time, memory
+     - Yosys time, memory
      - Target
    * - ``cit_fmcu_dpu``
      - 69,682
@@ -464,7 +511,79 @@ resident size of Yosys.
      - +44.1
      - 3 min 56 s, 0.4 GB
      - ``make synth-part UNIT=cit_fmcu``
-   * - ``cit_stmu`` (default)
+   * - ``cit_rfu_rfe``
+     - 14,662
+     - +908.0
+     - +47.3
+     - +1,575.4
+     - +47.6
+     - 1 min 10 s, 0.2 GB
+     - ``make synth-part UNIT=cit_rfu_rfe``
+   * - ``cit_rfu``, own logic
+     - 492,444 and 24 macros
+     - -11.7
+     - +70.3
+     - +1,394.3
+     - +19.1
+     - 26 min 31 s, 1.5 GB
+     - ``make synth-part UNIT=cit_rfu``
+   * - ``cit_fp32_mul``
+     - 4,845
+     - +856.5
+     - +103.1
+     - +1,443.8
+     - +50.9
+     - 39 s, 0.2 GB
+     - ``make synth-part UNIT=cit_fp32_mul``
+   * - ``cit_recip``
+     - 24,942
+     - +1,181.9
+     - +90.8
+     - +1,788.6
+     - +48.8
+     - 4 min 5 s, 0.2 GB
+     - ``make synth-part UNIT=cit_recip``
+   * - ``cit_post``, own logic
+     - 464,629 and 8 macros
+     - +950.0
+     - +15.1
+     - +1,407.4
+     - +7.2
+     - 51 min 42 s, 1.5 GB
+     - ``make synth-part UNIT=cit_post``
+   * - ``cit_pquant``, own logic
+     - 30,692 and 8 macros
+     - +1,262.6
+     - +40.1
+     - +1,870.5
+     - +2.4
+     - 2 min 31 s, 0.3 GB
+     - ``make synth-part UNIT=cit_pquant``
+   * - ``cit_sas``
+     - 79,990 and 148 macros
+     - -35.8
+     - +52.3
+     - +1,366.6
+     - +25.1
+     - 2 min 3 s, 0.3 GB
+     - ``make synth-part UNIT=cit_sas``
+   * - ``cit_core``, own logic
+     - 35
+     - +2,312.9
+     - +107.3
+     - +2,415.3
+     - +50.1
+     - 3 s, 0.2 GB
+     - ``make synth-part UNIT=cit_core``
+   * - ``cit_gbuf``
+     - 115,498 and 64 macros
+     - +1,042.7
+     - +54.5
+     - +1,542.2
+     - +7.5
+     - 3 min 35 s, 0.5 GB
+     - ``make synth UNIT=cit_gbuf``
+   * - ``cit_stmu``
      - 150,273
      - +635.3
      - +64.5
@@ -472,182 +591,332 @@ resident size of Yosys.
      - +34.8
      - 42 min, 0.7 GB
      - ``make synth-part UNIT=cit_stmu``
-   * - ``cit_cmd`` (default)
-     - 54,884
-     - +154.0
-     - +48.3
-     - +1,133.9
+   * - ``cit_dma``
+     - 31,051
+     - +1,081.1
+     - +73.1
+     - +1,319.8
+     - +36.8
+     - 1 min 57 s, 0.2 GB
+     - ``make synth-part UNIT=cit_dma``
+   * - ``cit_cmd``
+     - 70,348
+     - +202.1
+     - +35.3
+     - +1,136.4
      - +36.2
-     - 8 min 55 s, 0.7 GB
+     - 8 min 44 s, 0.8 GB
      - ``make synth-part UNIT=cit_cmd``
-
-None of these parts has a macro. The ``cit_fmcu_dpu`` figures match its unit
-run under Synthesis results. Timed alone, its worst path starts at a stage-1
-operand port with the 500 ps input budget. The worst paths of ``cit_stmu``
-run from the ``cmd_unit_drain`` port into the held-slot and drain flops
-(``slot_held_q``, ``drain_op``). Its address pipeline is not among its ten
-worst setup endpoints, so it keeps more than +652.4 ps at WC. The worst path
-of ``cit_cmd`` runs from the ``core_cmd_mac_active`` port into the
-performance counter ``u_regs.perf_count_q``. It keeps only +154.0 ps against
-the 500 ps input budget, less than a third of the period, so it must be
-checked again after placement.
-
-``make synth UNIT=cit_fmcu`` links the FMCU with its eight DPUs (657,281
-cells, no macros) and times it in 12 minutes at a peak of 3.3 GB in OpenSTA.
-No setup endpoint fails at WC. Here the stage-1
-operands of each DPU come from the select flops of ``cit_fmcu`` and no longer
-from a port with a 500 ps budget.
-
-.. list-table:: ``make synth UNIT=cit_fmcu``
-   :header-rows: 1
-
-   * - Check
-     - WC
-     - BC
-   * - Worst setup slack (ps)
-     - +942.9
-     - +1,753.4
-   * - Worst hold slack (ps)
-     - +40.6
+   * - ``cit_top``, own logic
+     - 15
+     - +2,370.8
+     - +67.2
+     - +2,443.3
      - +30.8
+     - 4 s, 0.2 GB
+     - ``make synth-part UNIT=cit_top``
 
-The worst setup path starts at a select flop of ``cit_fmcu``
-(``g_dpu[0].wide_s1[613]``) and runs through a lane multiplier and the part
-sum of DPU 0 into ``part_s2[127]``, with 1,537.6 ps of logic and no net
-above a fanout of 9. The ten worst setup endpoints at WC are that flop in all
-eight DPUs (+942.9 ps) and ``term_s7[85]`` of DPUs 0 and 1 (+943.9 ps), so
-the eight copies time alike. The ten worst hold endpoints at BC are the
-``control_q`` flops of DPU 0 (+30.8 ps).
+A part timed alone sees every input 500 ps after the clock edge, so its
+figures are the port budget's and not the block's. Two parts fail on their
+own:
 
-.. list-table:: Paths across the DPU boundary, ``make synth UNIT=cit_fmcu``
+* ``cit_rfu`` misses by 11.7 ps at two endpoints, the busy flags
+  ``slot_busy_q``. The path starts at the preparation buffer select
+  ``prep_buf_q``, which steers every score and slot word of the buffer.
+  Yosys carries it through a chain of 17 buffers (about 900 ps), and the
+  side word it selects drives the state RAM addresses of 16 macros
+  (800 ps in one cell) before the row-state compare that decides the start.
+  The start decision now reads its own copy of the select and compares the
+  two buffers' sides directly, and the bound checker asserts that the copies
+  agree. ``make test-rfu`` passes on both builds and ``make lint`` is clean.
+  Synthesized again with the fix, the part keeps +684.9 ps at WC with
+  493,697 cells and no failing endpoint, and its worst path now ends at the
+  read address of the l RAM (``make synth-part UNIT=cit_rfu``, 27 min 46 s,
+  1.5 GB).
+* ``cit_sas`` misses by up to 35.8 ps at 1,000 endpoints or more (the report
+  stops at 1,000), every one of them a flop of the V-scale stores
+  ``u_kvbuf.g_v_side[*].u_v_scales``, each a small ``cit_ram_1r1w`` kept as
+  flops. The worst path starts at the read pointer of the intake's return
+  queue (``u_intake.u_return.read_ptr[1]``) and passes 15 cells, 1,560 ps of
+  them in one NAND2 that drives the write enables of 51 words (241 fF). The
+  scheduler is not changed here.
+
+Linked runs
+~~~~~~~~~~~
+
+A core is about 2.5 million cells: ``cit_rfu`` linked is 741,681 and
+``cit_post`` 679,207, where the memory estimate above had assumed much
+less. Linked whole it would need more than 12 GB in OpenSTA, while the free
+memory of the machine was between 0 and 15 GB. ``cit_fmcu``, ``cit_rfu``
+and ``cit_post`` are therefore linked on their own, each writes a timing
+model, and ``cit_core`` is linked from the three models, ``cit_sas``,
+``cit_pquant`` with its multipliers and reciprocal, and its own logic
+(``SYN_MODEL_PARTS = cit_core cit_fmcu cit_rfu cit_post``). Paths inside a
+modelled part are timed in its own linked run only.
+
+.. list-table:: Linked parts, default build
    :header-rows: 1
 
-   * - Crossing
+   * - Run
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Time, memory of OpenSTA
+   * - ``make synth UNIT=cit_fmcu``, eight DPUs
+     - 657,281
+     - +942.9
+     - +40.6
+     - +1,753.4
+     - +30.8
+     - 7 min 13 s, 3.3 GB
+   * - ``make synth UNIT=cit_rfu``, 17 exponent units
+     - 741,681 and 24 macros
+     - -11.7
+     - +49.9
+     - +1,394.3
+     - -0.8
+     - 16 min 50 s, 3.8 GB
+   * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
+     - 679,207 and 8 macros
+     - +170.2
+     - +15.1
+     - +1,407.4
+     - +7.2
+     - 36 min 11 s, 3.5 GB
+   * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
+     - 218,004 and 156 macros, and the three models
+     - -35.8
+     - +49.2
+     - +1,306.2
+     - +2.4
+     - timing done, core model not written by 17:05
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_core"``
+     - 367,181 and 64 macros
+     - +344.4
+     - +48.3
+     - +1,472.5
+     - +7.5
+     - 8 min 7 s, 2.0 GB
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``, four core models
+     - 367,181 and 64 macros, and the core models
+     - +155.3
+     - +48.3
+     - +1,369.0
+     - +7.5
+     - timing done at 17:05
+
+The ``cit_rfu`` run linked the netlist before the fix, so its -11.7 ps is
+the path described above, which the fixed part no longer has. Its hold
+figure is a path that no part run saw: the output register of the rescale
+path's exponent unit (``u_rescale.u_exponent_unit``, a ``cit_rfu_rfe``)
+drives the data pins of the rescale RAM ``u_r_ram`` directly, and with an
+ideal clock its clock-to-output delay at BC is 0.8 ps short of the 50 ps
+hold time of the ``fakeregfile_64x64`` Liberty arcs. This is left to the
+hold repair after clock-tree synthesis and is not changed in RTL.
+
+In ``cit_post`` the worst path runs from the header pipeline
+(``header_pipe[0][246]``) into the first stage of all 16 quantizer
+multipliers (``g_quant.u_quant.g_lane[*].u_mul.part_low_s1``) and keeps
++170.2 ps, against +950.0 ps for the part alone with its multipliers as
+black boxes. It meets timing but keeps less than a tenth of the period, so
+it must be checked after placement.
+
+The core link fails only inside ``cit_sas``, on the V-scale path of the part
+alone (-35.8 ps): its ten worst setup endpoints at WC are the flops
+``u_sas/u_kvbuf.g_v_side[1].u_v_scales.g_model.memory[14][53:45]`` and
+their neighbours. Its ten worst hold endpoints at BC are the data pins of
+the ``u_wait_data`` RAM of ``cit_pquant`` (+2.4 ps), as in the part alone.
+
+With the four core models (``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``)
+no setup endpoint fails at WC. The worst path runs from the zero threshold
+register ``u_cmd/u_regs.cmd_core_zero_threshold`` into the threshold input of
+the cores, which fans out to the 17 exponent units of each, and keeps
++155.3 ps, so it must be checked after placement. The figures below without
+the core models come from the first top-level link.
+
+Before the core model was ready, ``cit_top`` was linked with
+``cit_core`` and ``cit_kvq`` left as black boxes, so it times
+``cit_gbuf``, ``cit_stmu``, ``cit_dma``, ``cit_cmd`` and the top level's own
+logic together. No setup endpoint fails at WC. The ten worst setup endpoints
+are all inside ``cit_cmd``: the performance counter bits
+``u_regs.perf_count_q[63:56]`` and ``[127:126]``, from the busy flags
+``u_track.live_q`` through the 64-bit add (+344.4 ps to +523.5 ps, 37 cells
+on the worst path). The ten worst hold endpoints at BC are the bank macro
+addresses of ``cit_gbuf`` (+7.5 ps), as in the part alone.
+
+The paths between units that no part run saw:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
      - Setup WC (ps)
      - Hold BC (ps)
-   * - ``cit_fmcu`` select flops into the DPUs
+     - Target
+   * - ``cit_stmu`` addresses and requests into ``cit_dma``
+     - at least +1,272.3, the worst path through the inputs of ``cit_dma``
+       with the core models (+1,396.2 without them)
+     - at least +59.6
+     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
+   * - ``cit_cmd`` drain flags through the tile manager's alloc request into
+       the registered ``gbuf_stmu_alloc_ready``
+     - +593.8 (+737.9 without the core models)
+     - +47.9 (grant ready into the grant register)
+     - same
+   * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
+     - +601.5
+     - +50.9
+     - same
+   * - ``cit_gbuf`` to ``cit_stmu`` (``accept_enable`` into the residency
+       stage)
+     - +1,389.0
+     - +54.9
+     - same
+   * - QK/PV select flops of ``cit_fmcu`` into the first stage of the
+       8 x 128 lanes
      - +942.9
      - +38.7
-   * - DPU results to the ``fmcu_rfu_result`` port
-     - +1,895.5
-     - +65.5
+     - ``make synth UNIT=cit_fmcu``
+   * - every path out of ``cit_sas``, the QK/PV beat into the select of
+       ``cit_fmcu`` among them
+     - at least +1,201.0, the worst path out of ``cit_sas`` (from the
+       ``cmd_unit_drain`` port to ``cit_post``)
+     - at least +61.7 (``sas_fmcu_beat`` into the FMCU model)
+     - ``make synth UNIT=cit_core``
+   * - FMCU results into ``cit_rfu``
+     - +1,166.0
+     - +118.4
+     - same
+   * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
+       address)
+     - +1,296.1
+     - +112.9
+     - same
+   * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
+     - +1,896.6 and +1,345.3
+     - +121.2 and +50.3
+     - same
+   * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
+     - +1,205.9
+     - +36.7
+     - same
+   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
+     - at least +1,389.0, the worst path out of ``cit_gbuf``
+     - at least +54.9
+     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
+   * - the zero threshold register of ``cit_cmd`` into the four cores
+     - +155.3, the worst path of the block outside ``cit_sas``
+     - +48.7 or more
+     - same
+
+The ``BETWEEN`` lines of this run list only the pairs starting at
+``cit_cmd``, so the crossings above are taken from the ``CROSSING`` lines.
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-The free memory of the machine fell to between 0 and 1.3 GB three times
-during these runs. Each time we stopped parts of our own, and the parts
-below did not finish in the time available.
+One Yosys run at a time was allowed on this machine, and ``cit_post`` alone
+took 52 minutes. The following were not run or did not finish by 17:00:
 
 .. list-table::
    :header-rows: 1
 
    * - Part or run
      - State
-   * - ``cit_sas``
-     - fails in the flow's ``check -assert`` after 18 minutes, see below
-   * - ``cit_rfu`` (default)
-     - stopped after 1 hour 18 minutes in ABC, at 1.7 GB, when the free
-       memory fell to zero
-   * - ``cit_pquant``
-     - stopped twice for memory, the first time in ABC
-   * - ``cit_post`` (default)
-     - stopped once for memory before ABC, restarted, and still in Yosys'
-       coarse passes when this was written
-   * - ``cit_dma``
-     - started after ``cit_cmd``, not finished when this was written
-   * - ``cit_gbuf``, ``cit_kvq``, ``cit_core`` and ``cit_top`` own logic
-     - not started
-   * - every part of the minimal build
-     - not started
-   * - ``make synth UNIT=cit_core``, its timing model, and
-       ``make synth UNIT=cit_top`` for either build
-     - not run, because their parts are missing
-
-``cit_sas`` could not be synthesized on commit 555b9c3. In ``cit_sas_flow``
-the reset branch of ``flow_dispatch_p_row_groups`` loaded the input
-``dispatch_flow_p_claim_row_group``, which is not a constant, so Yosys
-inferred eight flops with an asynchronous load (``$_ALDFFE_PNP_``). ASAP7 has
-no such cell, and the flow stopped at ``check -assert`` with 8 unmapped cells.
-The counter now resets to zero. No PV dispatch reads it before the first P
-claim of its parity loads it, and every top-level test passes on the change.
-``cit_sas`` has not been synthesized again since. ``make elab`` did not
-catch this, because it checks for latches and not for asynchronous loads.
+   * - ``cit_kvq`` on this RTL
+     - not run, so the linked ``cit_top`` leaves it a black box
+       (``SYN_LINK_OPEN=cit_kvq``) and no path into or out of it is timed
+   * - every part of the minimal build (``cit_rfu_rfe``, ``cit_rfu``,
+       ``cit_post``, ``cit_cmd``, ``cit_stmu``, ``cit_core``, ``cit_top``)
+     - not run, so ``make synth UNIT=cit_top SYN_BUILD=minimal`` has not run
+   * - ``make synth UNIT=cit_rfu`` and its model on the fixed ``cit_rfu``
+     - not run. The linked core uses the model of the RTL before the fix,
+       whose port timing the fix does not touch
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
+     - its summary and crossings were read at 17:05, the ten worst paths
+       and the ``BETWEEN`` lines were not
+   * - the parts of the rotation, V middles and FMCU latency 14 changes
+     - from the branch heads (``wt-core`` at 2db9466, ``wt-rot`` at 063dab1
+       merged with ``wt-vmid`` at a4c791e, whose RTL merged cleanly):
+       ``cit_sas`` (128,185 cells and 148 macros, -58.2 ps at WC, 1,000 or
+       more failing endpoints on the same V-scale path) and ``cit_pquant``
+       (30,290 cells and 8 macros, +1,242.5 ps) finished, and so did
+       ``cit_fmcu_dpu`` at 17:04 (90,166 cells, +557.4 ps at WC, no failing
+       endpoint, 12 min 26 s). ``cit_fmcu``, ``cit_kvq`` and every link of
+       those branches were not started. Both ``wt-core`` and
+       ``wt-vmid`` set ``NUM_KV_SLOTS`` to 30, which changes the ports and
+       slot logic of ``cit_gbuf`` and ``cit_stmu``, so these two parts and
+       ``cit_top`` must also be synthesized again after the merge
+   * - ``make place UNIT=cit_gbuf`` on the current RTL
+     - stopped after 90 minutes, 55 of them in timing-driven global
+       placement (overflow 0.30), to free its 4.3 GB for the linked runs when
+       the free memory of the machine was at 3 GB
 
 Global buffer
 ~~~~~~~~~~~~~
 
-``cit_gbuf`` was taken whole, with its 16 banks and the crossbar, through
-synthesis (``make synth UNIT=cit_gbuf``, RTL of commit 0283dab).
+``cit_gbuf`` is synthesized whole, with its 16 banks, the crossbar and the
+slot allocator (``make synth UNIT=cit_gbuf``). The same netlist is the part
+of ``cit_top``. On the current RTL it has 115,498 cells and 64
+``fakeram7_256x256`` macros in 1.89E+05 um\ :sup:`2`, and Yosys took
+3 minutes 35 seconds at 0.46 GB.
 
-.. list-table::
+.. list-table:: ``make synth UNIT=cit_gbuf``
    :header-rows: 1
 
    * - Check
      - WC
      - BC
    * - Worst setup slack (ps)
-     - +812.7
-     - +1,176.2
+     - +1,042.7
+     - +1,542.2
    * - Worst hold slack (ps)
-     - +50.6
+     - +54.5
      - +7.5
 
-It has 103,742 cells and 64 ``fakeram7_256x256`` macros, and no setup
-endpoint fails at WC. The slot allocator has changed since that commit, and
-the current RTL synthesizes to 103,361 cells in 3 minutes
-(``make place UNIT=cit_gbuf``, synthesis step).
+The slot allocator's ``gbuf_stmu_alloc_ready`` is now a flop. Before, it
+was decoded from ``stmu_gbuf_alloc_class`` and ``stmu_gbuf_grant_ready`` in
+the same cycle and was the worst path of the unit (+841.4 ps, port to
+port). The registered ready rises when every slot class will have a free
+slot in the next cycle, or for a request that was already offered in this
+cycle and will have a free slot of its own class, because the handshake
+rule holds its class. It also waits for an empty grant register. A request
+of a full class therefore waits one cycle more, and two allocations are at
+least two cycles apart. In the tile manager's unit test, which uses the
+real allocator and cores without compute time, the 512-tile windowed grid
+(``whole_grid_512``) takes 3,113,040 cycles against 3,051,271 before (2.0%
+more), and the timed 4x32x32 job 275,477 against 275,467, with its
+utilization unchanged at 95.16% (``make test-stmu``).
 
-The synthesized netlist is flat, so only flops and macros keep their unit
-names. Each bank (``g_bank[i].u_bank``) holds 4 macros and 275 named cells,
-``u_xbar`` 1,984 named cells and ``u_slots`` 323. Yosys puts the 2,003 port
-bits and 103,742 cells in 1.87E+05 um\ :sup:`2`, macros included.
+The ten worst setup endpoints at WC now start at a decrement port and end
+in the allocator: the alloc ready flop (+1,042.7 ps), then the slot counts
+``u_slots.slot_count_q`` (+1,114.6 ps to +1,213.0 ps). Each runs from the
+generation compare of a decrement through the count update, and for the
+ready through the free-slot OR of the next cycle. No crossbar path is among
+them. The ten worst hold endpoints at BC (+7.5 ps) are the address pins of
+the bank macros, driven straight from ``request_row_s1`` in each bank. The
+fakeram Liberty files carry one set of arcs for both corners, so this
+figure is only as good as those arcs.
 
-The ten worst setup endpoints at WC after synthesis
-(``make synth UNIT=cit_gbuf``) are all port to port or port to flop, through
-the request arbitration:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Startpoint
-     - Endpoint
-     - Slack (ps)
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_dma_wr_ready``
-     - +812.7
-   * - ``core_gbuf_rd_req[15]``
-     - ``gbuf_kvq_wr_ready``
-     - +831.5
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[0]``
-     - +853.6
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[3]``
-     - +856.0
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[2]``
-     - +858.4
-   * - ``core_gbuf_rd_req[29]``
-     - ``gbuf_core_rd_ready[1]``
-     - +874.8
-   * - ``core_gbuf_rd_req[15]``
-     - ``gbuf_kvq_rd_ready``
-     - +931.1
-   * - ``stmu_gbuf_alloc_class[0]``
-     - ``gbuf_stmu_alloc_ready``
-     - +994.3
-   * - ``stmu_gbuf_alloc_class[0]``
-     - ``u_slots.slot_count_q[41]``
-     - +1,237.1
-   * - ``stmu_gbuf_alloc_class[0]``
-     - ``u_slots.slot_gen_q[67]``
-     - +1,242.6
-
-The ten worst hold endpoints at BC (+7.5 ps) are the address pins of the bank
-macros, driven straight from ``request_row_s1`` in each bank. The fakeram
-Liberty files carry one set of arcs for both corners, so this figure is only
-as good as those arcs.
+Review finding X5 (Design review) was checked against the crossbar. A core
+read takes its count of older writes from the write queue's count minus
+the write granted in the same cycle, so a write granted in the cycle the
+read is accepted is never counted, and the count then falls by one for
+every grant of that writer. The bound checker now compares every queued
+core read's count with a reference built from running totals of accepted
+and granted writes (``a_core_older_exact``). The unit test adds a directed
+case for every core: a read accepted in the cycle a DMA or quantizer write
+of its word is granted, and one with both writers queued on the word, where
+the waiting write must still be counted. All 12 cases are reached and
+pass, and ``make test-gbuf`` passes. With the grant left out of the count
+(the fault that X5 describes), the directed case and the bound assertion
+both fail at the first case, so the finding does not hold for this RTL.
+The slot proof passes (``make formal-gbuf_slots_safety``,
+``formal-gbuf_slots_cover``). Its harness now assumes the handshake rule of
+the alloc port, which the bound checker asserts in simulation, and covers
+an allocation accepted after a refused cycle.
 
 The first placement run was stopped after 41 minutes, 23 of them in the
 hierarchical macro placer, which made no visible progress on the flat
@@ -663,8 +932,9 @@ the flow sources for this unit only:
 With that script the macro step takes 13 seconds. The core stays at 40%
 utilization (473,772 um\ :sup:`2`), of which the macros cover 38%.
 
-``make place UNIT=cit_gbuf SYN_CORES=2`` ran as follows on the current RTL,
-under a load average between 17 and 34.
+The first complete placement, ``make place UNIT=cit_gbuf SYN_CORES=2``, ran
+on the crossbar before its request queues, under a load average between 17
+and 34.
 
 .. list-table::
    :header-rows: 1
@@ -693,8 +963,8 @@ under a load average between 17 and 34.
 
 The first timing-driven pass of global placement, at an overflow of 0.63,
 found 7,511 long wires and 9,231 slew violations and inserted 44,397 buffers
-on 9,861 nets, which grew the cell area by 28%, and left a worst slack of +97.8 ps with estimated wires.
-The routability pass that followed estimated a total routing overflow of
+on 9,861 nets, which grew the cell area by 28%, and left a worst slack of
++97.8 ps with estimated wires. The routability pass that followed estimated a total routing overflow of
 28,527.
 
 The routability pass could not reach its target and reverted to the least
@@ -723,6 +993,14 @@ and output budgets. Every path that starts or ends at a flop meets timing,
 the next worst by +134.7 ps. The reset paths meet recovery by +819.8 ps and
 removal by +108.0 ps.
 
+``make place UNIT=cit_gbuf`` was started again on the current RTL (request
+queues and registered alloc ready) and reused the synthesis above. Floorplan
+took 5 minutes 20 seconds at 0.9 GB and global placement without ports
+27 minutes 43 seconds at 1.2 GB. The run was stopped after 55 minutes of
+timing-driven global placement, at an overflow of 0.30 and 4.4 GB, to free
+memory for the linked runs (What did not finish). So the -81.2 ps placed
+figure of the old crossbar is not replaced yet.
+
 Open timing paths
 -----------------
 
@@ -730,31 +1008,19 @@ The last placement of the global buffer (-81.2 ps at WC, above) missed on
 the combinational path from a quantizer read request through the crossbar's
 arbitration to a core's read ready. The crossbar now queues every client's
 requests ahead of the arbitration, so every crossbar ready is a flop, and the
-read latency went from 4 to 5 cycles (Microarchitecture, Global buffer).
-After synthesis ``cit_gbuf`` keeps +841.4 ps of setup at WC and +7.5 ps of
-hold at BC with 114,187 cells and 64 macros (``make synth UNIT=cit_gbuf``),
-and no crossbar path is among its ten worst. Its placement has not been run
-again, so the fix is not yet confirmed with wires. The slot allocator's
-``gbuf_stmu_alloc_ready`` still depends combinationally on
-``stmu_gbuf_alloc_class`` and ``stmu_gbuf_grant_ready``, and is now the
-worst path of the unit. No timing exception is set.
+read latency went from 4 to 5 cycles (Microarchitecture, Global buffer). The
+slot allocator's ``gbuf_stmu_alloc_ready`` is now a flop as well. After
+synthesis ``cit_gbuf`` keeps +1,042.7 ps of setup at WC and +7.5 ps of hold
+at BC with 115,498 cells and 64 macros (``make synth UNIT=cit_gbuf``). Its
+placement was stopped in global placement to free memory, so the fix is not
+yet confirmed with wires. No timing exception is set.
 
-The operand select of ``cit_fmcu`` is now timed. The QK/PV select from the
-scheduler's beat into the stage-1 flops of all 8 x 128 lanes keeps
-+1,654.6 ps at WC against the 500 ps input budget
-(``make synth-part UNIT=cit_fmcu``), and the stage-1 flops into the
-multipliers of the eight DPUs keep +942.9 ps (``make synth UNIT=cit_fmcu``). The
-following paths are still untimed, because the parts on them did not finish
-synthesis (see Whole block):
-
-* The beat from ``cit_sas`` into that select, which is timed only against
-  the port budget.
-* Every path of ``cit_top`` that crosses a unit boundary, the broadcast of a
-  KV word from the global buffer to the four cores among them.
-* The paths between ``cit_sas``, ``cit_rfu`` and the output accumulator.
-* The address pipeline of ``cit_stmu`` into ``cit_dma``. Inside
-  ``cit_stmu`` it keeps more than +652.4 ps at WC
-  (``make synth-part UNIT=cit_stmu``).
+The paths between units are timed in the links of Whole block. The one that
+misses is inside ``cit_sas``: the intake's return-FIFO read pointer drives
+the write enables of 51 words of the local V-scale store through one NAND2
+(-35.8 ps at WC in the core link, -58.2 ps on ``cit_sas`` with the V
+middles). It needs a registered write enable per store, duplicated for the
+fanout, and that change has not been made.
 
 Layout
 ------
@@ -822,8 +1088,9 @@ with the option set to 0 for the minimal build.
      - not measured
      - whole
    * - ``cit_cmd``
-     - 16,804
-     - whole, both builds
+     - 70,348
+     - whole, both builds, as listed in ``PNR_RUNS``. It is now past 40,000
+       cells and has not been laid out.
    * - ``cit_stmu``
      - not measured
      - whole, both builds
@@ -840,9 +1107,12 @@ with the option set to 0 for the minimal build.
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-table`` when the runs were stopped,
-on 8 cores shared with seven other builds at a load average between 18 and
-47. Each layout ran with ``SYN_CORES=4``.
+The table is the output of ``make pnr-table`` at the deadline of this round,
+on 8 cores shared with other builds at a load average between 16 and 25. Each
+layout ran with ``SYN_CORES=3``, at most two at a time, in the order of
+``PNR_RUNS`` except as noted below. A run that was not started for lack of
+time is listed as not run. ``cit_cmd`` was synthesized for the gate-level
+check only.
 
 .. list-table::
    :header-rows: 1
@@ -866,71 +1136,261 @@ on 8 cores shared with seven other builds at a load average between 18 and
      - not reached
      - not reached
      - not reached
-     - 15
-     - 0.9
-     - fail, stopped in the clock tree step (``RSZ-0060``, see below)
+     - 150
+     - 9.9
+     - missed, detailed route stopped out of memory, not run a second time for time
    * - ``cit_rfu_rfe``
      - default
      - part of ``cit_rfu``
      - 14,662
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 105
-     - 0.7
-     - fail, no final report, still in detailed route when the runs were
-       stopped
+     - 14,050, 0
+     - 0
+     - +427.6
+     - +40.4
+     - 135
+     - 5.1
+     - pass
+   * - ``cit_recip``
+     - default
+     - part of ``cit_pquant``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
    * - ``cit_rfu_rfe``
      - minimal
      - part of ``cit_rfu``
-     - 14,455
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 51
-     - 0.6
-     - fail, no final report, stopped in global route
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_fp32_add``
+     - default
+     - part of ``cit_fmcu_dpu``
+     - 2,508
+     - 2,507, 0
+     - 0
+     - +488.5
+     - +51.0
+     - 19
+     - 2.1
+     - pass
+   * - ``cit_fp32_mul``
+     - default
+     - part of ``cit_pquant``
+     - 4,845
+     - 4,664, 0
+     - 0
+     - +565.5
+     - +50.1
+     - 24
+     - 2.5
+     - pass
+   * - ``cit_rfu_rowsum``
+     - default
+     - part of ``cit_rfu``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_post_scale``
+     - default
+     - part of ``cit_post``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_post_recip``
+     - default
+     - part of ``cit_post``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_sas``
+     - default
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_cmd``
+     - default
+     - whole
+     - 70,348
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_cmd``
+     - minimal
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_stmu``
+     - default
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_stmu``
+     - minimal
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_kvq``
+     - default
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_gbuf_bank``
+     - default
+     - part of ``cit_gbuf``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
+   * - ``cit_gbuf_slots``
+     - default
+     - part of ``cit_gbuf``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run, time
 
-The clock tree step of ``cit_rfu_rfe`` found 145 endpoints with hold
-violations in each build and repaired them with 592 buffers (default) and
-642 buffers (minimal), so that unit is not held up by the problem described
-below. After global route the default build had no setup
-or hold violation on global-route parasitics and no antenna violation. The time and
-memory columns count the finished steps only. The detailed route of the
-default build had reached 30% of its first iteration and 3.6 GB, and the
-minimal build had reached global route, when both runs were stopped.
+``cit_rfu_rfe`` passes. It also keeps +53.8 ps of hold at WC and +1,556.1 ps
+of setup at BC, and the router needed five iterations (4,396, 601, 470, 11
+and 0 violations). The time and memory columns count the finished steps.
 
-``cit_recip`` was started and stopped in synthesis to free memory for the
-gate-level build. The other runs of ``PNR_RUNS`` (``cit_fp32_add``,
-``cit_fp32_mul``, ``cit_rfu_rowsum``, ``cit_post_scale``, ``cit_post_recip``,
-``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq``, ``cit_gbuf_bank`` and
-``cit_gbuf_slots``) were not started, and ``make pnr`` fails on each of them
-with "not run". No unit has passed ``make pnr`` yet.
+``cit_dma`` passed the clock tree step and global route. Its detailed route
+ended the first iteration after 37 minutes with 7,028 violations at 9.4 GB,
+and early in the second iteration the kernel stopped it (signal 9) at 9.9 GB,
+when the machine ran out of memory with the other builds. Its best figures
+are those after global route, +534.6 ps of setup and +40.1 ps of hold as the
+worst over both corners, with no antenna violation (below). A second attempt
+needs fewer router threads, and so less memory, and more than an hour, so it
+was not started.
+
+The default ``cit_rfu_rfe`` took 135 minutes at this load, so ``cit_recip``
+(23,960 cells) and the minimal ``cit_rfu_rfe`` could not have finished in
+the time left and were not started. The next two runs, ``cit_fp32_add`` and
+``cit_fp32_mul``, were run in their place. ``cit_fp32_add`` passes with
++104.9 ps of hold at WC and +1,318.9 ps of setup at BC, and ``cit_fp32_mul``
+with +102.1 ps of hold at WC and +1,358.5 ps of setup at BC.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``cit_dma`` stopped in the clock tree step. After the tree was built,
-``repair_timing`` found 1,928 endpoints with hold violations, the worst
--228.7 ps at the reset pin of ``u_wr.u_id_pool``, the others at the data
-inputs of the flops that register the unit's requests and queue entries
+The first layout of ``cit_dma`` stopped in the clock tree step. After the
+tree was built, ``repair_timing`` found 1,928 endpoints with hold violations,
+the worst -228.7 ps at the reset pin of ``u_wr.u_id_pool``, the others at the
+data inputs of the flops that register the unit's requests and queue entries
 (``u_agen.request_q``, ``u_wr.u_w_queue``, ``u_rd.u_r_queue``). It inserted
 6,831 hold buffers, reached the resizer's limit on inserted buffers and
-stopped with ``RSZ-0060`` at -128.6 ps. No setup violation
-was found.
+stopped with ``RSZ-0060`` at -128.6 ps. Every one of these paths started at an
+input port, whose minimum delay was taken from the ideal clock edge while the
+capturing flop sees the clock through five buffer levels. The same problem
+cost ``cit_rfu_rfe`` 592 hold buffers on 145 endpoints.
 
-Every one of these paths starts at an input port. The constraints launch an
-input at the ideal clock edge plus its minimum delay of 50 ps, while the
-capturing flop sees the clock through the propagated tree of five buffer
-levels. Inside ``cit_top`` the launching flop of the neighbouring unit sits
-behind the same tree, so the violation is an artefact of timing the unit
-alone. It is fixed in the constraints, not in the flow, for example by
-referring the port delays to a virtual clock whose source latency equals the
-insertion delay (a latency without ``-source`` is dropped after the clock
-tree). The constraints are shared by every run and were not changed here, so
-every unit with wide registered inputs will stop in the same way until then.
+With the minimum delays measured from the clock at one flop of the unit
+(Constraints), the clock tree step of both units found no hold violation and
+inserted no hold buffer. The figures below are the worst over both corners,
+from the flow's metrics after the clock tree (placement parasitics) and after
+global route. Neither unit has an antenna violation after global route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - Worst setup (ps)
+     - Worst hold (ps)
+     - Clock skew, setup and hold (ps)
+   * - ``cit_dma``
+     - clock tree
+     - +602.8
+     - +38.7
+     - 49.9 and 55.8
+   * - ``cit_dma``
+     - global route
+     - +534.6
+     - +40.1
+     - 38.0 and 40.8
+   * - ``cit_rfu_rfe``
+     - clock tree
+     - +443.2
+     - +38.3
+     - 31.2 and 33.8
+   * - ``cit_rfu_rfe``
+     - global route
+     - +365.6
+     - +40.8
+     - 29.7 and 28.2
+
+On the final layout of ``cit_rfu_rfe``, with extracted parasitics, the
+insertion delay of its tree (four buffers from the port to every flop) is
+80 to 100 ps at BC and 142 to 173 ps at WC. One fixed latency for the
+launching unit would therefore have been optimistic at BC or would have
+cost hold buffers at WC, while the reference pin follows the tree at each
+corner.
 
 Earlier result
 ~~~~~~~~~~~~~~
@@ -986,6 +1446,11 @@ fields are checked only while their valid is high.
 Results
 ~~~~~~~
 
+We ran the checks below on the default build. ``gate-test`` was run for
+``cit_dma`` only, started while its layout was still running. No whole unit
+has passed layout yet (Layout, Results). ``cit_cmd`` was added for
+``gate-reset`` because it drives the AXI4-Lite outputs and ``irq``.
+
 .. list-table::
    :header-rows: 1
 
@@ -995,30 +1460,52 @@ Results
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,051
-     - pass, bit-exact, 12,224 cycles in 101.8 s
-     - not finished
+     - pass, bit-exact, 12,337 cycles in 60.5 s
+     - fail, ``m_axi_wlast`` is X from the fifth cycle of reset on, and
+       ``m_axi_arvalid`` from the fifth cycle after reset
+   * - ``cit_cmd``
+     - 70,348
+     - not run
+     - fail, ``m_axi_wlast`` is X from the fifth cycle of reset on
 
-The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took about
-90 minutes at a load average above 40 (``TOP_BUILD_JOBS=2``), and the
-harness ran at 120 cycles per second.
+The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took 48
+minutes and 1.1 GB at a load average near 20 (``TOP_BUILD_JOBS=2``), and the
+harness ran at 204 cycles per second.
 
-No other unit was run at gate level, because their netlists were not ready.
-``cit_pquant`` and ``cit_post`` were still in technology mapping after about
-40 minutes and were stopped when the free memory of the machine fell under
-1 GB, and ``cit_rfu``, ``cit_sas``, ``cit_cmd``, ``cit_stmu``, ``cit_kvq`` and
-``cit_gbuf`` were not synthesized for it.
+Both reset runs finished. For ``cit_dma`` Yosys wrote the rest of
+``cit_top`` as 76 MB of Verilog in about 9 minutes, Icarus took about 15
+minutes to compile it with the netlist, and the 82 simulated cycles took a
+few minutes more. The whole target took 29.5 minutes and at most 5.1 GB. For
+``cit_cmd`` it took 63 minutes and at most 5.5 GB, synthesis of the unit
+included. The earlier runs that did not finish had been stopped when the
+machine ran short of memory.
 
-``make gate-reset UNIT=cit_dma`` was started but had not finished when the
-runs were stopped, so no unit has been through the reset check. Its Yosys
-step is the slow part. Written flat, the rest of ``cit_top`` is 155 MB of
-Verilog, which took Yosys 3 minutes 40 seconds and 2.4 GB. In a first trial
-Icarus, given that file with a port-only stand-in for ``cit_pquant``, held
-3.6 GB and had not finished elaborating after 19 minutes, and it was stopped
-because the machine had less than 1 GB free. The target now keeps the
-hierarchy (``--keep-hierarchy``), but slang names every instance after its
-path, so each core and each repeated unit is still written out once per
-instance. The file is then 76 MB, and Icarus held 3.4 GB after 6 minutes of
-elaboration when the runs were stopped.
+The reset check fails on two outputs of ``cit_dma``.
+
+* ``m_axi_wlast`` is the ``last`` field of the head entry of the W queue in
+  ``cit_dma_wr``. Queue entries are data and are not reset, so the output is
+  X from reset until the first W beat is queued, while ``m_axi_wvalid`` is
+  0. The run with ``cit_cmd`` at gate level, where ``cit_dma`` is RTL, fails
+  in the same way, so the X comes from the RTL and not from synthesis. The
+  protocol ignores WLAST while WVALID is low, but the check requires every
+  control output to be known. The field would need a reset, or the output a
+  gate with the valid.
+* ``m_axi_arvalid`` goes X in the netlist only. In the first cycle after
+  reset the AR queue of ``cit_dma_rd`` is not yet ready, because its
+  ``push_ready`` is a flop that is low in reset. ``rd_agen_step`` then
+  reduces to ``cmd_unit_drain[agen_rd_burst.tag]``, and the tag is the
+  unreset register of a burst that is not valid, so the step is X. An RTL
+  ``if`` treats the X as false. In the netlist it reaches the valid flags of
+  ``cit_dma_agen`` (``mul_valid_q``, ``sum_valid_q``, ``elem_valid_q``,
+  ``split_phase_q``) and the tag counters of ``cit_dma_rd``, and from there
+  ``m_axi_arvalid`` and ``dma_cmd_rd_idle``. Every drain bit is 0 at that
+  point, so in silicon the step is 0, and the X is the pessimism of the
+  gates around an unknown select. Qualifying the term with
+  ``agen_rd_burst_valid``, as ``burst_skip`` already is, would keep the
+  step known.
+
+We traced the second case from a dump of the ``cit_dma`` nets in the same
+run. The RTL has not been changed, and the check stays failing until it is.
 
 Not run
 -------
@@ -1028,7 +1515,10 @@ Not run
   synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
   stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout was run for ``cit_fp32_add`` only. ``cit_fmcu_dpu`` and ``cit_cmd``
-  were placed. The clock tree of ``cit_fmcu_dpu`` was built only for its
-  earlier version.
-* The gate-level test of the synthesized netlist has not been run.
+* Layout was run to the end for ``cit_fp32_add``, ``cit_fp32_mul`` and the
+  default ``cit_rfu_rfe`` only. ``cit_dma`` reached detailed route, where it
+  ran out of memory (Layout, Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were
+  placed. The clock tree of ``cit_fmcu_dpu`` was built only for its earlier
+  version.
+* At gate level the smoke test has run with ``cit_dma`` only, and the reset
+  check with ``cit_dma`` and ``cit_cmd`` (Gate level, Results).

@@ -78,7 +78,8 @@ class       count  words contents
 =========== ====== ===== ==========================================================
 staging     4      512   64 token rows of 128 BF16 lanes, 8 words per row
 Q           4      288   128 rows of INT4 (2 words per row), then 32 words of scales
-KV          31     416   K rows (4 words each), V lane-major (128 words), K and V scales
+KV          30     432   K rows (4 words each), V lane-major (128 words), K and V scales,
+                         V middles
 =========== ====== ===== ==========================================================
 
 Slot layouts, with field ``f`` of a word at bits ``16f+15:16f``:
@@ -91,7 +92,8 @@ Slot layouts, with field ``f`` of a word at bits ``16f+15:16f``:
 * KV: lane ``l`` of K row ``r`` is INT8 at word ``4r + l/32``, bits
   ``8(l%32)+7:8(l%32)``. Lane ``l`` of V is word ``256 + l``, with key ``k`` as
   INT4 at bits ``4k+3:4k``. K scales are field ``(r%4)*4 + G`` of word
-  ``384 + r/4``, V scales field ``(l%8)*2 + K`` of word ``400 + l/8``.
+  ``384 + r/4``, V scales field ``(l%8)*2 + K`` of word ``400 + l/8`` and V
+  middles field ``(l%8)*2 + K`` of word ``416 + l/8``.
 
 Slots are reference counted. A grant holds the slot with a count of zero and
 increments its generation. The tile manager adds the number of readers and
@@ -136,7 +138,7 @@ its fetches.
   cores served and the serve, first and last flags of each core's halves.
   The group's query tiles, the KV tiles of the union box and the groups of a
   unit are stepped by one T-major box walk.
-* The residency stage (``cit_stmu_resid``) keeps 31 entries, one per KV slot.
+* The residency stage (``cit_stmu_resid``) keeps 30 entries, one per KV slot.
   A visit whose tile is resident (tag compare over the entries) goes on as a
   hit without a fetch. A miss takes a free entry, or else evicts the
   resident entry whose next use is latest. The next-use key of each entry is
@@ -152,7 +154,7 @@ its fetches.
   fetch.
 * At the end of a unit every resident entry retires. A retiring entry is
   released once all of its posts have been counted, and only then can a
-  miss reuse it, so the job never holds more than 31 KV slots.
+  miss reuse it, so the job never holds more than 30 KV slots.
 * The address pipeline (``cit_stmu_agen``, five stages) computes the tile
   start as ``t * plane stride + h * row stride + w * token stride`` with one
   stage for the products. It also gives the row-0 output address of both
@@ -183,9 +185,11 @@ tag ``t`` and drops what it holds:
   count only if its work reached the quantizer, which drops it and returns
   the decrement.
 * Post drops the tag's fetches at the head of its pending queue and keeps
-  their slots held. Posts already in the core queues and output registers go
-  on to the cores, which drop them and return their decrements, because
-  their counts have already been added to the slots.
+  their slots held. A hand-over that has already added its count to the slot
+  finishes its pushes, so its posts can enter the core queues in the first
+  cycles of the drain. Those posts, and the posts already in the core queues
+  and output registers, go on to the cores, which drop them and return their
+  decrements, because their counts have already been added to the slots.
 
 Once the tag is settled (see Abort drain), every slot still recorded for it
 is released with its generation, one per cycle at the lowest priority of the
@@ -198,14 +202,14 @@ How far fetches run ahead of the cores is bounded by the KV slots and the
 staging slots more than by the post stage's queue of four issued fetches. A fetch takes two staging slots and the
 quantizer frees them as it reads, so at most two fetches are landing or
 queued at the quantizer. The KV slots set the tighter bound. A group's union
-box is larger than the 31 KV slots on the target shape (70 tiles for the
+box is larger than the 30 KV slots on the target shape (70 tiles for the
 1x4x2 group), so optimal replacement keeps evicting tiles of the current
 group, and the tile whose next use is latest is mostly one that was posted a
 few visits earlier. The miss then waits until every core has copied that
 tile, and the fetch only starts after that.
 
-We measured this with the timed case of the tile manager's unit testbench,
-in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
+We measured this, before the KV slots went from 31 to 30, with the timed
+case of the tile manager's unit testbench, in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
 plus one beat per cycle, and each core 1,024 cycles per query half served,
 with two local K and V buffers. On the 16x32x32 target grid (one head) the
 residency stage waits for a victim in about 90% of the cycles, with a queue
@@ -266,15 +270,18 @@ word per cycle at any read latency from 4 to 6.
 V scales
 ~~~~~~~~
 
-V scales come from the per-lane maxima gathered from the landing stream.
-A V item starts its scales in the preparation stage once its tile has landed
+V scales and middles come from the per-lane bounds gathered from the landing
+stream (V middles in the quantizer). A V item starts its scales in the preparation stage once its tile has landed
 and a scale store is free, normally while the item ahead of it is reading.
 Four scale pipelines take four lanes per step. Key group 0 of all eight
 blocks goes first (32 steps), then key group 1 (32 steps, left out when
 ``kw = 64``). A finished step fills a quarter of an inverse entry (the 16
-lanes of one block and key group) and half of a scale word. The two key
-groups of a scale word are kept in separate RAMs and joined when the word is
-read, so no RAM needs a write mask.
+lanes of one block and key group) and a quarter of a scale word (4 of its
+16 fields). The first of two steps is held in a register, and the second
+completes the 8 fields of its key group, which are written to that key
+group's RAM as one word. The two key groups of a scale word are kept in
+separate RAMs and joined when the word is read, so no RAM needs a write mask.
+The middle words are stored the same way.
 
 We keep two scale stores, so one item can prepare while the other is
 quantized. A store is held from the start of its item's scales until the
@@ -289,10 +296,10 @@ Write-out
 ~~~~~~~~~
 
 Q and K rows are packed and written as they are quantized. The corner turn
-holds one V item and drains it after its last row: 16 scale words, then 128
-lane words. Writes alternate between the packed queue and the corner turn,
-and the last write of an item waits until every earlier item is done, so done
-messages leave in work order. A V item starts reading only once the V item
+holds one V item and drains it after its last row: 16 scale words, 16 middle
+words, then 128 lane words. The packed queue has the write port first and the
+corner turn takes the other cycles, and the last write of an item waits until
+every earlier item is done, so done messages leave in work order. A V item starts reading only once the V item
 before it has left the corner turn. The tile manager sends the K item of a
 tile ahead of its V item, so this wait does not arise in a stream.
 
@@ -318,8 +325,9 @@ accumulator. Work is dispatched by row groups of 8 query rows.
 * ``cit_rfu`` keeps the row group's scores until their row maximum is known,
   then computes P, the rescale factor r and the row sum, and ``cit_pquant``
   writes quantized P rows into the P buffer of the tile's tag.
-* PV: each DPU holds one P row. V lanes ``a`` and ``a + 64`` stream together for
-  64 cycles, giving 16 outputs per cycle, and the RFU applies the update with
+* PV: each DPU holds one P row with its code sums. V lanes ``a`` and ``a + 64``
+  stream together with their scales and middles for 64 cycles, giving 16
+  outputs per cycle, and the RFU applies the update with
   the old accumulator value read in step with the FMCU result. On the last
   tile of a block the results go to Post.
 
@@ -400,7 +408,7 @@ FP32 multiply                  2
 FP32 add                       2
 reciprocal                     13
 global buffer read             5
-FMCU beat to result            12
+FMCU beat to result            14
 ============================== =======
 
 Abort drain
@@ -460,8 +468,7 @@ Rotation and V middles
 ----------------------
 
 This section places the steps of Numerics, Rotation and V middles, in the
-units. Those steps are specified and not built, so the RTL has none of what
-follows and runs the plain scheme.
+units.
 
 Rotation in the quantizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -526,64 +533,93 @@ the input FIFO, which the read credit covers, so beats of a draining tag flow
 through it and are dropped at the write as before. The read credit counts
 every beat from its read until it leaves the input FIFO, so at one read per
 cycle the rotation's 23 cycles hold 23 more beats, and the FIFO
-(``DATA_DEPTH``) grows by as many entries, from 48 to 71. Its RAM then maps
-to the 128-word macros (Implementation, RAM mapping). The row max-abs path,
-the scale FIFO and the lane quantizers take rotated BF16 beats and are
-unchanged.
+(``DATA_DEPTH``) grows by as many entries, from 48 to 71 at a read latency
+of 4 and from 49 to 72 at the built latency of 5. Its RAM then maps to the
+128-word macros (Implementation, RAM mapping). The row max-abs path, the
+scale FIFO and the lane quantizers take rotated BF16 beats and are unchanged.
+
+The rotation is built. ``cit_kvq_rotate`` holds the row buffer, the
+alignment, the in-beat stages and a side pipeline that carries each beat's
+word fields and alignment exponent through the fixed 15 cycles after the row
+buffer. The three cross-beat stages are instances of
+``cit_kvq_rotate_cross``, and the rounding is ``cit_kvq_rotate_round``. We
+take the item's kind and tag from the item table, and its head dimension from
+one bit per sequence number that the read sequencer keeps beside the table.
+The staging slot is still released when the item's last word passes the
+masking register.
+
+``make test-kvqrot`` drives the module alone with the worked rows of
+Numerics, Rotation of Q and K, zero and masked rows, d = 64 with one head
+masked, large, subnormal and non-finite lanes, exponents near 254 and near 1,
+and random rows with bubbles between and inside rows. It checks every beat bit
+for bit against the model's ``rotate_head``, its leaving cycle and the
+non-finite bits.
+``make test-kvq`` runs the quantizer with the rotation and checks its Q and K
+codes against the model's rotation followed by group quantization.
 
 V middles in the quantizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The landing snoop keeps ``hi`` and ``lo`` per staging slot, key half and
-  lane in place of the 15-bit max-abs, as BF16 compared in sign-magnitude
-  order. They are cleared to ``0xFF80`` and ``0x7F80`` (-inf and +inf). No
-  landed element holds either, because a non-finite element lands as +0, so
-  a half that saw no key keeps ``hi`` below ``lo``. Invalid keys, past the
-  key length or past the valid tokens of a windowed tile, are never fetched
-  (Traversal), so they never enter.
-* Each of the V preparation's 256 steps first takes the group's ``hi`` and
-  ``lo``. At ``kw = 32`` they are those of the group's key half. At
-  ``kw = 64`` the two halves merge as stored: ``hi`` is the larger of the two
-  ``hi`` and ``lo`` the smaller of the two ``lo``, so an empty half (-inf and
-  +inf) takes no part. Only then is a group with ``hi`` below ``lo``, which
-  saw no key in either half, read as ``hi = lo = +0``. The step then forms
-  ``mid`` (two exponent decrements, one FP32 adder and a BF16 rounding, and
-  +0 when the exponent field of ``hi`` or ``lo`` is 247 or more) and
-  ``amax`` (two FP32 subtractors and a magnitude compare) ahead of the scale
-  and reciprocal pipeline. This adds 6 cycles to the preparation. A middle
-  RAM beside the inverse RAM (16 entries of 16 BF16, same address) feeds the
-  lanes, and a RAM of 16 middle words feeds the write-out.
-* The lane stage gets 16 FP32 subtractors for ``sub(x, mid)`` ahead of the
-  multipliers. Q and K beats pass it as a 2-cycle delay so that the lanes
-  keep one latency. The write credit then counts two more beats in the
-  lanes, so the write queue grows by two entries (``WRITE_DEPTH`` from 14 to
-  16) to keep its present slack for stalled writes. Every invalid key has its
-  codes forced to 0 after the clamp, from the beat's row-valid bit, which the
-  work item clears for each row past its valid rows in dense and windowed
-  jobs alike. Without it the masked zero would code
-  ``rint(mul(sub(+0, mid), inv))``.
+* The landing snoop (``cit_kvq_land``) keeps ``hi`` and ``lo`` per staging
+  slot, key half and lane, as BF16 compared in sign-magnitude order. A
+  non-finite element lands as +0 and a subnormal as a zero of its sign.
+  ``hi`` and ``lo`` are cleared to ``0xFF80`` and ``0x7F80`` (-inf and +inf),
+  which no landed element holds, so a half that saw no key keeps ``hi``
+  below ``lo``. Invalid keys, past the key length or past the valid tokens
+  of a windowed tile, are never fetched (Traversal), so they never enter.
+* The count and the bounds of a staging slot are cleared together when the
+  quantizer's decrement of that slot is taken. A slot only lands beats after
+  its work item has reached the quantizer, and the quantizer decrements every
+  such slot, whether it reads the tile or drops the item in a drain. The
+  slot is freed, and can be granted again, only after that decrement, so a
+  new tile always lands on a cleared slot. A clear wins over a beat of the
+  old tile in the same cycle.
+* The V preparation runs 64 steps of four lanes, key group 0 of all eight
+  blocks first. Each step takes the group's ``hi`` and ``lo``. At
+  ``kw = 32`` they are those of the group's key half. At ``kw = 64`` the two
+  halves merge as stored: ``hi`` is the larger of the two ``hi`` and ``lo``
+  the smaller of the two ``lo``, so an empty half takes no part. Only then
+  is a group with ``hi`` below ``lo``, which saw no key, read as
+  ``hi = lo = +0``, and so is every lane of an inactive head half.
+* Each of the four step lanes (``cit_kvq_vmid``) forms ``mid`` and ``amax``
+  ahead of the scale and reciprocal pipeline. ``mid`` takes two exponent
+  decrements (a result below 2^-126 becomes a zero of its sign), one FP32
+  adder and a BF16 rounding, and is +0 when the exponent field of ``hi`` or
+  ``lo`` is 247 or more. ``amax`` takes two FP32 subtractors and a magnitude
+  compare. This adds 6 cycles to the preparation, and the scale multiplier
+  takes the FP32 ``amax``.
+* A middle RAM beside the inverse RAM (16 BF16 lanes per entry, the same
+  address and write) feeds the lanes. The middle words for the write-out are
+  kept as the scale words are, in a RAM per key group of 8-lane half words,
+  and each key-group RAM word is written once per two steps.
+* The lane stage has 16 FP32 subtractors for ``sub(x, mid)`` ahead of the
+  multipliers. Q and K beats pass it as a 2-cycle delay, so the lanes keep
+  one latency. The write credit counts the two extra beats, and the write
+  queue has 16 entries (``WRITE_DEPTH``) to keep its slack for stalled
+  writes. Every key row whose row-valid bit is clear has its codes forced to
+  0 after the clamp. The work item clears that bit for each row past its
+  valid rows, in dense and windowed jobs alike. Without it the masked zero
+  would code ``rint(mul(sub(+0, mid), inv))``.
 * The corner turn writes the 16 middle words after the 16 V scale words, so
-  a V item writes 160 words instead of 144 and the quantizer's service per
-  KV tile grows by 16 cycles.
+  a V item writes 160 words. At the write port the packed queue goes first
+  and the corner turn takes the other cycles. Strict alternation let the
+  packed queue fill while a V item drained, because K writes arrive in 17 of
+  32 cycles, and the full queue then stalled the reads of the next K item.
+
+With these, ``make test-kvq`` measures 1,018 cycles per KV tile queued (worst
+tile 1,024) and 1,066 just in time (worst 1,084) at read latencies 4, 5 and
+6. Before the middles the figures were 1,023.5 (worst 1,030) and 1,061.3
+(worst 1,082) at latency 5 with alternating writes.
 
 Slot layout with middles
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The middle of lane ``l`` and key group ``K`` is field ``(l%8)*2 + K`` of word
 ``416 + l/8`` of the KV slot, the layout of the V scales. At ``kw = 64`` the
-fields of key group 1 are 0. The KV slot grows from 416 to 432 words, and 31
-of them no longer fit, because 2,048 staging, 1,152 Q and 13,392 KV words
-make 16,592 of the 16,384. The buffer therefore holds 30 KV slots (16,160
-words used):
-
-=========== ====== ===== ==========================================================
-class       count  words contents
-=========== ====== ===== ==========================================================
-staging     4      512   as in Global buffer
-Q           4      288   as in Global buffer
-KV          30     432   K rows, V lane-major, K and V scales as in Global buffer,
-                         then 16 words of V middles
-=========== ====== ===== ==========================================================
+fields of key group 1 are 0. The KV slot has 432 words, and 31 of them do not
+fit, because 2,048 staging, 1,152 Q and 13,392 KV words would make 16,592 of
+the 16,384. The buffer therefore holds 30 KV slots (16,160 words used), as
+in the table of Global buffer.
 
 ``NUM_KV_SLOTS``, the residency stage's entries and the cache size ``C`` of
 Traversal, Minimum DRAM bytes, go from 31 to 30 with it. We keep the four
@@ -593,18 +629,23 @@ target 2.
 Core
 ~~~~
 
+The core's part is built as follows.
+
 * The intake copies the middle words into the local V buffer beside the V
-  scales, 16 more words per tile buffer and 432 slot reads per post.
+  scales, 16 more words per tile buffer and 432 slot reads per post. The
+  middles have two RAMs of their own, split by lane half as the V scales
+  are, so one read gives the middles of lanes ``a`` and ``a + 64``.
 * ``cit_pquant`` adds a 16-code adder tree per chunk and a 14-bit accumulator
   per key group for ``c``. The codes need ``inv``, so ``c`` is complete only
-  after the row's last chunk has been coded. The tree and the accumulator
-  take one stage after the codes, and a P row half leaves one cycle later
-  than in the plain scheme, with ``c`` of both key groups in its word (``c``
-  of key group 1 is 0 at ``kw = 64``). PV of a row group starts from the P
-  buffer's count of finished row groups (Query halves), so the scheduler
-  needs no latency figure for it. The P buffer word of a row half grows from
-  544 to 572 bits (512 bits of codes, two BF16 scales and two 14-bit sums),
-  which still fits the nine 64-bit macro columns of the present P buffer.
+  after the row's last chunk has been coded. The codes are registered, the
+  tree and the accumulator take the stage after them, and a P row half
+  leaves one cycle later than in the plain scheme, with ``c`` of both key
+  groups in its word (``c`` of key group 1 is 0 at ``kw = 64``). PV of a
+  row group starts from the P buffer's count of finished row groups (Query
+  halves), so the scheduler needs no latency figure for it. The P buffer
+  word of a row half grows from 544 to 572 bits (512 bits of codes, two BF16
+  scales and two 14-bit sums), which still fits the nine 64-bit macro
+  columns of the present P buffer.
 * In ``cit_fmcu_dpu`` a PV operation takes ``c`` with the P row (beside
   ``sp``) and ``mid`` with the V lanes (beside ``sv``). Each group term gets
   a multiplier for ``u`` (14-bit by 8-bit significands, exact, no rounding)
@@ -616,6 +657,22 @@ Core
   passes that stage as a delay rather than through the adder, because
   ``add(-0, +0)`` would turn a -0 score into +0, and the scheduler takes 14
   as the FMCU latency of both operations.
+* The group term stages sit in ``cit_fmcu_mid``, one per DPU: ``u`` in
+  stages 3 and 4, ``w`` in stages 5 and 6 and the adder in stages 7 and 8.
+  ``cit_fmcu`` carries the middles of a beat to stage 5 once for all eight
+  DPUs. The ``u`` and ``w`` registers advance only for PV beats.
+* Both multipliers keep every limit of ``mul`` (a NaN or infinite operand,
+  overflow and the flush below 2^-126), although P quantization never gives
+  ``u`` an infinite or tiny value. The FMCU then matches the model for any
+  scale word, which the unit test relies on.
+
+``make test-fmcu`` checks QK and PV against ``score_row`` and ``pv_lane_mid``
+of the reference model, with random middles (+0, 2^118 and 2^119 among them),
+``c = 0``, one and two key groups at both head dimensions and -0 scores. It
+also checks in the model that a group term with ``mid = +0`` is the plain one
+with -0 made +0. ``make test-pquant`` checks the P codes, scales and sums
+against ``quantize_group``, and the P quantizer's checker asserts that the two
+sums of a row half add up to its codes.
 
 Cost
 ~~~~

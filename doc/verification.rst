@@ -192,6 +192,21 @@ abort_reset       reset in the middle of an abort drain, then clean jobs   reset
 abort_window      abort of a windowed job of (4,4,4) tiles on an 8x8x16    drain with shared KV tiles resident, next
                   grid once two query halves have their last tile, then a  windowed and dense jobs bit-exact
                   windowed and a dense job
+rotation_outliers one lane at 2^100 beside lanes of 1.0 in a Q row and in  rotation of huge lanes, truncated alignment,
+                  a K row of the other head, at d = 128 and in a d = 64    heads of a pair rotated apart
+                  pair, g = 32 and 128, and a lane at 1,000 in four Q rows
+vmid_skew         V lanes at 64 and -300 with a small spread, d = 64 and   middles of skewed groups, u and c in PV
+                  128, every group size, partial last tiles
+vmid_partial      key length 100 at g = 32, 64 and 128 with Inf past the   key groups of 32 and 4 valid keys, invalid
+                  last key, and (default build) a windowed job of (1,8,8)  keys coded 0, edge tiles
+                  tiles with 48 valid tokens each
+rotation_d64_odd  d = 64 with 3 and 5 heads, g = 32, 64 and 128, outlier   masked half of the last pair, g = 64 and
+                  lanes in the lone head, Inf in the head past the count   128 alike at d = 64
+nonfinite_flags   Inf in a Q lane, NaN in a K lane, -Inf in a V element,   non-finite bit per record, rotation
+                  rows of 3.0e38 whose rotation overflows at d = 64 and    overflow, ERR_STATUS[4], the 2^120 rule
+                  128, a V group at -3.4e38 beside zeros, a clean job
+rotation_zero     Q, K and V all zero, then an all-zero KV tile with 64    rows without a non-zero lane, scale 0 with
+                  zero Q rows at d = 64, g = 32 and 128                    middle 0
 options_invalid   (minimal build) windowed and INT8-output descriptors     status invalid, no data moved
                   between valid jobs
 registers         reset value of every register, writes to RO fields and   register access rules, ``irq`` level
@@ -237,6 +252,22 @@ address_range     Q, K, V and O in turn at d = 64 (3 heads) and d = 128,   last 
 abort_edges       abort of an invalid descriptor after its start, two      status 1 kept, tail excluded, pending bit
                   aborts of one queued job, an abort of the tail index,    cleared
                   then eight jobs that wrap the ring
+abort_quantizing  six aborts per shape (d = 128 and d = 64, Lk = 320),     abort of an item landed, being read or in
+                  swept from the landing of the K item of tile 1, 2 or 3   the corner turn, items of later tags behind
+                  to the done of its V item as timed in a run without an   it, hang caught by a 50,000-cycle watchdog,
+                  abort, each with a job queued behind and one after it    next jobs bit-exact
+                  (both builds)
+abort_half_landed aborts with a K or V staging fetch landed from one beat  landing count and V lane maxima of a
+                  to all but one, once the job queued behind has its Q     staging slot granted again after a drain,
+                  items, read data at 16 bytes per cycle and held at the   next jobs bit-exact
+                  memory over most aborts, V of the aborted jobs with
+                  sigma 300, for 6 to 10 rounds until a V item has twice
+                  taken a slot that an aborted V item left partly landed
+                  (both builds)
+abort_landing     ten aborts of a d = 128 job with Lk = 768, swept from    abort while a staging fetch lands and while
+                  the work of the K item of tile 1, 2 or 3 to the done of  its items are read, next jobs bit-exact
+                  its V item as timed in a run without an abort, each with
+                  a job queued behind and one after it (both builds)
 long_query        Lq = 32,768 against Lk = 100                             256 query blocks
 long_key          Lk = 32,768 against one query block                      512 tiles in one block
 perf              d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1
@@ -251,9 +282,10 @@ simulation, and runs every test above except ``long_query``, ``long_key``,
 ``perf`` and ``perf_window``, which ``make perf`` runs outside CI, and
 ``options_invalid``. ``make test-top-minimal`` runs smoke, shapes_d64,
 corners, errors, threshold, multipass, options_invalid, registers,
-descriptor_fields and address_range on the build with every option removed,
-where the model has no zero detector and address_range leaves out its
-windowed job.
+descriptor_fields, address_range and the six rotation and V middle tests
+(rotation_outliers to rotation_zero) on the build with every option removed,
+where the model has no zero detector and address_range and vmid_partial leave
+out their windowed jobs.
 
 Requirements against the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -631,29 +663,25 @@ Error bound
 ~~~~~~~~~~~
 
 ``make error-bound``, per-head relative RMS error in percent over 8 heads of
-1,536 tokens:
+1,536 tokens, with the built scheme (rotation of Q and K, V group middles).
+The plain scheme of earlier releases is given beside it, measured by the same
+run (Error bound, Measurement):
 
-=========== ==== ==== ====== ====== ============================================
-inputs      d    g    max    mean   per head
-=========== ==== ==== ====== ====== ============================================
-video-like  64   32   7.18   6.33   6.25 5.94 7.18 5.94 6.38 6.56 7.05 5.36
-video-like  64   64   8.06   7.18   6.95 6.68 8.05 6.77 7.12 7.71 8.06 6.13
-video-like  64   128  8.06   7.18   6.95 6.68 8.05 6.77 7.12 7.71 8.06 6.13
-video-like  128  32   5.99   5.59   5.99 5.51 5.34 5.31 5.74 5.49 5.72 5.62
-video-like  128  64   6.75   6.19   6.75 6.04 5.81 5.87 6.49 6.04 6.40 6.15
-video-like  128  128  7.40   6.70   7.40 6.57 6.28 6.43 7.17 6.32 6.79 6.65
-Gaussian    64   32   14.48  14.03
-Gaussian    64   64   16.11  15.41
-Gaussian    64   128  16.11  15.41
-Gaussian    128  32   14.34  13.78
-Gaussian    128  64   15.79  15.30
-Gaussian    128  128  16.53  16.01
-=========== ==== ==== ====== ====== ============================================
+=========== ==== ==== ============ ============
+inputs      d    g    built max    plain max
+=========== ==== ==== ============ ============
+video-like  64   32   5.16         7.18
+video-like  64   64   5.65         8.06
+video-like  64   128  5.65         8.06
+video-like  128  32   4.38         5.99
+video-like  128  64   4.83         6.75
+video-like  128  128  4.99         7.40
+=========== ==== ==== ============ ============
 
 **Target 3 (at most 3% per head) is missed in every configuration on the
-video-like inputs**, with the worst head at 8.06%. The bit-exact figures agree
-to the second decimal with the float pre-check of the Error bound section,
-which is an independent check of the model's group, tile and combine order.
+video-like inputs**, with the worst head at 5.65%. The built figures equal
+those of the fixed-point NumPy pre-check of the Error bound section, which is
+an independent check of the model's rotation, middles and combine order.
 
 Mutants
 -------
@@ -687,6 +715,12 @@ abort drain          ``cit_cmd_abort.sv``, and the lines of         M33,   contr
                      abort
 INT8 output          ``cit_post_quant.sv``, ``cit_post_scale.sv``   M35 to datapath   ``test-post``
                                                                     M38
+quantizer rework,    ``cit_kvq_rotate*.sv``, ``cit_kvq_vmid.sv``,   M39 to datapath   ``test-kvq``
+rotation, V middles  ``cit_kvq_read.sv``, ``cit_kvq_work.sv``,      M44
+                     ``cit_kvq_write.sv``, ``cit_kvq_land.sv``
+PV middle terms      ``cit_fmcu_mid.sv``                            M45    datapath   ``test-fmcu``
+P code sums          the lines of ``cit_pquant.sv`` that name a     M46    datapath   ``test-pquant``
+                     sum
 ==================== ============================================== ====== ========== ==================
 
 How a row runs:
@@ -756,6 +790,19 @@ shared machine, two at a time:
   test resets Post right after a row group of buffer ``b`` has completed,
   starts a fill of buffer ``b`` in the first cycle after the reset, and
   checks every row against the model. It has not been written yet, and the
+  waiver is removed when it lands.
+* M41 survives ``test-kvq`` and is waived. It lets the quantizer drop an
+  item of a draining tag while its staging-decrement queue has no credit left,
+  or in the cycle that another item pushes its own decrement, so one
+  decrement would be pushed into a full queue (the checker asserts that
+  every push is taken) or lost. The first case cannot arise in the block:
+  the queue has as many credits as there are staging slots, and an item
+  waiting to be dropped holds a staging slot without a credit. The second
+  needs the first cycle in which a drop is allowed to meet the last word of
+  the item being read, with the next item in preparation of the drained tag.
+  The drain streams of ``test-kvq`` have not produced that cycle (the row
+  survived twice, in 394 and 461 seconds). A directed test that sweeps the
+  drain over the end of an item's reads is still to be written, and the
   waiver is removed when it lands.
 
 A waived row names ``waived`` as its test and is not run, and the run script
@@ -830,7 +877,7 @@ step                              time (s)   change since
                                              starts as soon as that build is done, and checks
                                              that a unit row builds on its module alone (2 s
                                              instead of 30 per row), with 8 new rows
-``make error-bound``              about 70   runs beside the tests
+``make error-bound``              about 105  runs beside the tests
 ================================= ========== ================================================
 
 We have not timed the new ``.ci/run`` on the CI machine. The estimate below

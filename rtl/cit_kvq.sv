@@ -29,9 +29,8 @@ module cit_kvq
     output logic                            kvq_gbuf_dec_valid,
     output slot_ref_t                       kvq_gbuf_dec,
     input  logic                            gbuf_kvq_dec_ready,
-    // Non-finite input seen
-    output logic                            kvq_cmd_nonfinite_valid,
-    output job_tag_t                        kvq_cmd_nonfinite_tag,
+    // Non-finite input seen, by job tag
+    output logic         [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite,
     // Abort drain by job tag
     input  logic         [NUM_JOB_TAGS-1:0] cmd_unit_drain,
     output logic         [NUM_JOB_TAGS-1:0] kvq_stmu_drained
@@ -43,16 +42,19 @@ module cit_kvq
   localparam int unsigned MAXABS_LATENCY = 2 + FP_MUL_LATENCY + 1 + RECIP_LATENCY + 1;
   localparam int unsigned GROUP_WORDS = STAGE_ROW_WORDS;
   localparam int unsigned V_LEAD_WORDS = 17;
-  localparam int unsigned DATA_DEPTH = READ_LATENCY + MAXABS_LATENCY + GROUP_WORDS + V_LEAD_WORDS;
+  // The read credit also covers the words inside the rotation.
+  localparam int unsigned ROTATE_LATENCY = 23;
+  localparam int unsigned DATA_DEPTH = READ_LATENCY + MAXABS_LATENCY + GROUP_WORDS + V_LEAD_WORDS +
+      ROTATE_LATENCY;
   // A scale waits in its queue for the last word of its group, and groups are two words or more.
   localparam int unsigned SCALE_DEPTH = DATA_DEPTH / 2 + 8;
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 3);
 
   // WORK QUEUE, LANDING SNOOP AND DRAIN
   logic [NUM_STAGE_SLOTS-1:0][KVQ_BEAT_COUNT_W-1:0] landed_count;
-  logic [KVQ_STAGE_SEL_W-1:0] vmax_slot;
-  logic [2:0] vmax_block;
-  logic [1:0][15:0][14:0] vmax_pair;
+  logic [KVQ_STAGE_SEL_W-1:0] vbound_slot;
+  logic [2:0] vbound_block;
+  kvq_bound_t [1:0][15:0] vbound_pair;
   logic prep_start;
   logic prep_start_bank;
   logic vscale_busy;
@@ -84,9 +86,9 @@ module cit_kvq
       .dma_kvq_land_valid (dma_kvq_land_valid),
       .dma_kvq_land       (dma_kvq_land),
       .landed_count       (landed_count),
-      .max_slot           (vmax_slot),
-      .max_block          (vmax_block),
-      .max_pair           (vmax_pair),
+      .bound_slot         (vbound_slot),
+      .bound_block        (vbound_block),
+      .bound_pair         (vbound_pair),
       .prep_start         (prep_start),
       .prep_start_bank    (prep_start_bank),
       .vscale_busy        (vscale_busy),
@@ -115,14 +117,15 @@ module cit_kvq
       .kvq_stmu_drained   (kvq_stmu_drained)
   );
 
-  // V SCALE PREPARATION
+  // V MIDDLE AND SCALE PREPARATION
   logic [KVQ_V_BANKS-1:0][KVQ_V_ENTRY_W-1:0] prepared;
   logic inverse_read;
   logic [4:0] inverse_address;
   fp32_t [KVQ_BLOCK_LANES-1:0] inverse_data;
-  logic vscale_read;
-  logic [4:0] vscale_address;
-  gbuf_word_t vscale_data;
+  bf16_t [KVQ_BLOCK_LANES-1:0] middle_data;
+  logic vstore_read;
+  logic [5:0] vstore_address;
+  gbuf_word_t vstore_data;
 
   cit_kvq_vscale u_vscale (
       .clk             (clk),
@@ -134,57 +137,81 @@ module cit_kvq
       .start_bank      (prep_start_bank),
       .busy            (vscale_busy),
       .prepared        (prepared),
-      .max_slot        (vmax_slot),
-      .max_block       (vmax_block),
-      .max_pair        (vmax_pair),
+      .bound_slot      (vbound_slot),
+      .bound_block     (vbound_block),
+      .bound_pair      (vbound_pair),
       .inverse_read    (inverse_read),
       .inverse_address (inverse_address),
       .inverse_data    (inverse_data),
-      .scale_read      (vscale_read),
-      .scale_address   (vscale_address),
-      .scale_data      (vscale_data)
+      .middle_data     (middle_data),
+      .store_read      (vstore_read),
+      .store_address   (vstore_address),
+      .store_data      (vstore_data)
   );
 
   // READ SEQUENCER
   logic [DATA_COUNT_W-1:0] data_count;
+  logic [KVQ_ITEMS-1:0] item_head_dim_128;
+  logic mask_push;
+  kvq_data_entry_t mask_push_entry;
+  logic [NUM_JOB_TAGS-1:0] read_nonfinite;
   logic data_push;
   kvq_data_entry_t data_push_entry;
+  logic [NUM_JOB_TAGS-1:0] rotate_nonfinite;
   logic turn_done;
 
   cit_kvq_read #(
       .READ_LATENCY(READ_LATENCY),
       .DATA_DEPTH  (DATA_DEPTH)
   ) u_read (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .prep_valid             (prep_valid),
-      .prep_work              (prep_work),
-      .prep_bank              (prep_bank),
-      .prep_take              (prep_take),
-      .landed_count           (landed_count),
-      .main_valid             (main_valid),
-      .main_work              (main_work),
-      .main_bank              (main_bank),
-      .main_read_first        (main_read_first),
-      .read_handshake         (read_handshake),
-      .main_drop              (main_drop),
-      .dec_room               (dec_room),
-      .item_table             (item_table),
-      .issue_seq              (issue_seq),
-      .done_seq               (done_seq),
-      .turn_done              (turn_done),
-      .kvq_gbuf_rd_valid      (kvq_gbuf_rd_valid),
-      .kvq_gbuf_rd_req        (kvq_gbuf_rd_req),
-      .gbuf_kvq_rd_ready      (gbuf_kvq_rd_ready),
-      .gbuf_kvq_rdata         (gbuf_kvq_rdata),
-      .data_count             (data_count),
-      .data_push              (data_push),
-      .data_push_entry        (data_push_entry),
-      .item_dec_valid         (item_dec_valid),
-      .item_dec               (item_dec),
-      .kvq_cmd_nonfinite_valid(kvq_cmd_nonfinite_valid),
-      .kvq_cmd_nonfinite_tag  (kvq_cmd_nonfinite_tag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prep_valid       (prep_valid),
+      .prep_work        (prep_work),
+      .prep_bank        (prep_bank),
+      .prep_take        (prep_take),
+      .landed_count     (landed_count),
+      .main_valid       (main_valid),
+      .main_work        (main_work),
+      .main_bank        (main_bank),
+      .main_read_first  (main_read_first),
+      .read_handshake   (read_handshake),
+      .main_drop        (main_drop),
+      .dec_room         (dec_room),
+      .item_table       (item_table),
+      .item_head_dim_128(item_head_dim_128),
+      .issue_seq        (issue_seq),
+      .done_seq         (done_seq),
+      .turn_done        (turn_done),
+      .kvq_gbuf_rd_valid(kvq_gbuf_rd_valid),
+      .kvq_gbuf_rd_req  (kvq_gbuf_rd_req),
+      .gbuf_kvq_rd_ready(gbuf_kvq_rd_ready),
+      .gbuf_kvq_rdata   (gbuf_kvq_rdata),
+      .data_count       (data_count),
+      .data_push        (data_push),
+      .mask_push        (mask_push),
+      .mask_push_entry  (mask_push_entry),
+      .item_dec_valid   (item_dec_valid),
+      .item_dec         (item_dec),
+      .read_nonfinite   (read_nonfinite)
   );
+
+  // ROTATION OF Q AND K
+  cit_kvq_rotate #(
+      .LATENCY(ROTATE_LATENCY)
+  ) u_rotate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .item_table       (item_table),
+      .item_head_dim_128(item_head_dim_128),
+      .in_valid         (mask_push),
+      .in_entry         (mask_push_entry),
+      .out_valid        (data_push),
+      .out_entry        (data_push_entry),
+      .out_nonfinite    (rotate_nonfinite)
+  );
+
+  assign kvq_cmd_nonfinite = read_nonfinite | rotate_nonfinite;
 
   // MAX-ABS PATH AND INPUT QUEUE
   logic quant_room;
@@ -242,6 +269,7 @@ module cit_kvq
       .word_is_v      (word_is_v),
       .word_is_k      (word_is_k),
       .inverse_data   (inverse_data),
+      .middle_data    (middle_data),
       .v_row_valid    (v_row_valid),
       .v_row          (v_row),
       .v_block        (v_block),
@@ -266,9 +294,9 @@ module cit_kvq
       .v_code             (v_code),
       .v_last             (v_last),
       .v_seq              (v_seq),
-      .scale_read         (vscale_read),
-      .scale_address      (vscale_address),
-      .scale_data         (vscale_data),
+      .store_read         (vstore_read),
+      .store_address      (vstore_address),
+      .store_data         (vstore_data),
       .bank_release_valid (bank_release_valid),
       .bank_release       (bank_release),
       .turn_done          (turn_done),

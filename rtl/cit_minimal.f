@@ -19,6 +19,7 @@ rtl/cit_dma_wr.sv
 rtl/cit_fifo.sv
 rtl/cit_fmcu.sv
 rtl/cit_fmcu_dpu.sv
+rtl/cit_fmcu_mid.sv
 rtl/cit_fp32_add.sv
 rtl/cit_fp32_mul.sv
 rtl/cit_gbuf.sv
@@ -32,9 +33,13 @@ rtl/cit_kvq_match.sv
 rtl/cit_kvq_pack.sv
 rtl/cit_kvq_quant.sv
 rtl/cit_kvq_read.sv
+rtl/cit_kvq_rotate.sv
+rtl/cit_kvq_rotate_cross.sv
+rtl/cit_kvq_rotate_round.sv
 rtl/cit_kvq_rowmax.sv
 rtl/cit_kvq_scale.sv
 rtl/cit_kvq_turn.sv
+rtl/cit_kvq_vmid.sv
 rtl/cit_kvq_vscale.sv
 rtl/cit_kvq_wordq.sv
 rtl/cit_kvq_work.sv

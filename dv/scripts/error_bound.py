@@ -14,6 +14,8 @@ from onnx import TensorProto, helper
 TARGET = 0.03
 GROUPS = (32, 64, 128)
 HEAD_DIMS = (64, 128)
+# Model schemes: the built one, judged against the target, and the plain one for comparison
+SCHEMES = (("built", "rot-qk + v-group"), ("plain", "plain"))
 
 
 # BF16 HELPERS
@@ -59,16 +61,26 @@ def reference(session, q, k, v):
     return session.run(["out"], feeds)[0]
 
 
-def model(cli, work, q, k, v, group):
+def start_model(cli, work, q, k, v, group, scheme):
+    """Starts one model run in a folder of its own and returns a function that waits for its output."""
     heads, lq, d = q.shape
     lk = k.shape[1]
+    work = work / scheme
     work.mkdir(parents=True, exist_ok=True)
     paths = [work / f"{name}.bin" for name in ("q", "k", "v", "out")]
     for path, tensor in zip(paths, (q, k, v)):
         tensor.astype("<u2").tofile(path)
-    subprocess.run([str(cli.resolve()), "job", str(heads), str(d), str(group), str(lq), str(lk), "0",
-                    *map(str, paths)], check=True, capture_output=True)
-    return from_bf16(np.fromfile(paths[3], dtype="<u2").reshape(heads, lq, d))
+    process = subprocess.Popen([str(cli.resolve()), "job", str(heads), str(d), str(group), str(lq), str(lk),
+                                "0", *map(str, paths), scheme],
+                               stdout=subprocess.PIPE, stderr=subprocess.PIPE)
+
+    def finish():
+        _, error = process.communicate()
+        if process.returncode != 0:
+            raise RuntimeError(f"cit_cli {scheme} d={d} g={group} failed: {error.decode().strip()}")
+        return from_bf16(np.fromfile(paths[3], dtype="<u2").reshape(heads, lq, d))
+
+    return finish
 
 
 def per_head_error(seen, expected):
@@ -168,19 +180,24 @@ def main():
     session = attention_session()
     misses = []
     tokens = int(np.prod(GRID))
-    print(f"tokens {tokens} (grid {GRID[0]} x {GRID[1]} x {GRID[2]}), {HEADS} heads, target {100 * TARGET:.0f}%")
-    print(f"{'inputs':9} {'d':>4} {'g':>4} {'max %':>7} {'mean %':>7}  per head (%)")
+    print(f"tokens {tokens} (grid {GRID[0]} x {GRID[1]} x {GRID[2]}), {HEADS} heads, target {100 * TARGET:.0f}%"
+          f" on the {SCHEMES[0][1]} scheme")
+    print(f"{'inputs':9} {'d':>4} {'g':>4} {'scheme':17} {'max %':>7} {'mean %':>7}  per head (%)")
     for kind in ("video", "gaussian"):
         for d in HEAD_DIMS:
             q, k, v = inputs(kind, d)
             expected = reference(session, q, k, v)
             for group in GROUPS:
-                seen = model(args.cli, args.work, q, k, v, group)
-                errors = per_head_error(seen, expected)
-                text = " ".join(f"{100 * e:.2f}" for e in errors)
-                print(f"{kind:9} {d:4} {group:4} {100 * errors.max():7.2f} {100 * errors.mean():7.2f}  {text}")
-                if kind == "video" and errors.max() > TARGET:
-                    misses.append((d, group, errors.max()))
+                # Both schemes run at once
+                runs = [start_model(args.cli, args.work, q, k, v, group, scheme) for scheme, _ in SCHEMES]
+                for (scheme, name), finish in zip(SCHEMES, runs):
+                    seen = finish()
+                    errors = per_head_error(seen, expected)
+                    text = " ".join(f"{100 * e:.2f}" for e in errors)
+                    print(f"{kind:9} {d:4} {group:4} {name:17} {100 * errors.max():7.2f} "
+                          f"{100 * errors.mean():7.2f}  {text}")
+                    if kind == "video" and scheme == SCHEMES[0][0] and errors.max() > TARGET:
+                        misses.append((d, group, errors.max()))
     for d, group, worst in misses:
         print(f"MISS: video-like d={d} g={group}: worst head {100 * worst:.2f}% above {100 * TARGET:.0f}%")
     print("error bound: " + ("target missed" if misses else "every head within the target"))

@@ -35,6 +35,7 @@ port.
 | windowed attention (QR-STA): 3D tiles of any shape, clamped windows, Edge and Sliding tiles, query tiles paired across the cores, KV tiles kept resident with next-use replacement | built (`CIT_HAS_STA`) |
 | INT8 output with per-group scales | built (`CIT_HAS_INT8OUT`) |
 | per-job abort, of queued and of started jobs, with a drain by job tag in every unit | built |
+| Walsh-Hadamard rotation of Q and K rows in block fixed point, and V coded around its group middle with the middle returned in PV through the P code sums | built (always on) |
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 descriptor, records), `numerics.rst` (every rounding step), `traversal.rst`,
@@ -69,30 +70,39 @@ with `CIT_HAS_STA`, `CIT_HAS_SKIP` and `CIT_HAS_INT8OUT` at 0 is
 Every figure below was measured in simulation or in the flow on this
 repository, with the make target named beside it.
 
+This is not yet release 1.0. The layout of most units, the X-reset check, the
+timing fix of `cit_sas` and the minimal-build synthesis are open, and the
+missed targets are listed under Known issues.
+
 | item | requirement | measured | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,648 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the global buffer's read latency went from 4 to 5; not rerun in full since. One pass alone (one head, 512 queries) now takes 144,688 busy cycles against 144,859 before (90.59%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
-| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`), on the RTL before this release's quantizer rework: 73.00% (missed), DRAM bytes 1.0000 times the minimum (31,850,496 bytes, compulsory 12,582,912), quantizer 1,349.3 cycles per KV tile (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. Not yet measured on this release's RTL; on a 4x32x32 grid it gives 89.48% (89.41% before), bytes at the minimum and 1,189.0 quantizer cycles per KV tile (1,215.1 before). The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
-| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,023.5 with every tile landed ahead, 1,061.3 with each tile landing while the item ahead reads (1,272.0 before the rework) | `make test-kvq` |
-| target 3: per-head relative RMS error against FP32 attention | at most 3% | 5.99% to 8.06% worst head, 5.6% to 7.2% mean (missed) | `make error-bound` |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,475 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the rotation and the V middles (FMCU latency 12). With them (FMCU latency 14) the full run was not finished; one pass alone (one head, 512 queries) takes 144,709 busy cycles against 144,688 before (90.58%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
+| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.48% (missed), DRAM bytes 1.0000 times the minimum for 30 KV slots (32,505,856 bytes, compulsory 12,582,912), quantizer 1,243.7 cycles per KV tile in the job (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. The RTL before the V middles, with 31 KV slots, gave 74.47% and 31,850,496 bytes. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
+| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.0 with every tile landed ahead (worst tile 1,024), 1,066.0 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
+| target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 43 of 43 pass: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output and 8 abort tests | `make test-top` |
-| top-level tests, all options 0 | bit-exact | 10 of 10 pass, options_invalid and address_range included (windowed and INT8-output descriptors complete invalid and move no data) | `make test-top-minimal` |
+| top-level tests, default build | bit-exact | 52 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 11 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). abort_landing fails on a stream-monitor rule (Known issues) | `make test-top` |
+| top-level tests, all options 0 | bit-exact | 19 tests: the 10 of the last release (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), the 3 new abort tests and the 6 rotation and V-middle tests | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
-| unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, FMCU, RFU, Post, model) | self-checking | all pass | `make test` |
+| unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 37 rows: the 36 that run were killed in the last CI rehearsal, and M38 is waived with its reason (Verification, Mutants) | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.0% of lines and 98.1% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 73,843 before, 69,682 after, slack +545.5 ps at WC | `make synth UNIT=cit_fmcu_dpu` |
-| `cit_gbuf` (banks and crossbar with request queues) after synthesis | no negative slack at 2,500 ps | +841.4 ps setup at WC, +7.5 ps hold at BC, 114,187 cells, 64 macros | `make synth UNIT=cit_gbuf` |
+| `cit_gbuf` (banks, crossbar with request queues, registered alloc ready) after synthesis | no negative slack at 2,500 ps | +1,042.7 ps setup at WC, +7.5 ps hold at BC, 115,498 cells, 64 macros | `make synth UNIT=cit_gbuf` |
 | `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -81.2 ps setup at WC (missed, 2 endpoints) on the crossbar before its request queues; not rerun | `make place UNIT=cit_gbuf` |
 | `cit_cmd` after synthesis | no negative slack at 2,500 ps | +202.1 ps setup at WC, +36.2 ps hold at BC, 70,348 cells | `make synth UNIT=cit_cmd` |
 | `cit_fmcu` linked with its eight DPUs, after synthesis | no negative slack at 2,500 ps | +942.9 ps setup at WC, +30.8 ps hold at BC, 657,281 cells | `make synth UNIT=cit_fmcu` |
-| unit timing at 2,500 ps, slow corner | no negative slack | every finished unit run has positive slack except `cit_gbuf` after placement on its old crossbar; the whole block is not timed, see `doc/implementation.rst` | `make synth UNIT=...`, `make synth-part UNIT=...` |
-| layout | routed, no DRC, both corners met | met for `cit_fp32_add` only; `cit_dma` stops in clock-tree synthesis on input hold, and `cit_rfu_rfe` was stopped in detailed route | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,224 cycles); no other unit run, and the X-reset check did not finish | `make gate-test UNIT=cit_dma` |
+| `cit_rfu` after synthesis | no negative slack at 2,500 ps | +684.9 ps setup at WC, 493,697 cells, after its row-group start got its own copy of the buffer select (-11.7 ps before) | `make synth UNIT=cit_rfu` |
+| `cit_post` after synthesis | no negative slack at 2,500 ps | +170.2 ps setup at WC, +7.2 ps hold at BC, 679,207 cells | `make synth UNIT=cit_post` |
+| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | -35.8 ps setup at WC inside `cit_sas` (missed), +2.4 ps hold at BC, 218,004 cells and 156 macros outside the models, on the RTL before the V middles; `cit_sas` with the V middles alone gives -58.2 ps (128,185 cells) | `make synth UNIT=cit_core` |
+| `cit_top` linked, four core models, `cit_kvq` left open | no negative slack at 2,500 ps | +155.3 ps setup at WC, +7.5 ps hold at BC, 367,181 cells and 64 macros outside the models; paths between units keep at least +942.9 ps (operand select into the DPUs), +1,389.0 ps (KV broadcast to four cores), +1,166.0 ps (FMCU to RFU), +1,272.3 ps (tile manager to DMA). Minimal build not run | `make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq` |
+| unit timing at 2,500 ps, slow corner | no negative slack | every finished unit run has positive slack except `cit_sas` (-58.2 ps, Known issues) and `cit_gbuf` after placement on its old crossbar; see `doc/implementation.rst`, Whole block | `make synth UNIT=...`, `make synth-part UNIT=...` |
+| layout | routed, no DRC, both corners met | met for `cit_rfu_rfe` (part of `cit_rfu`, 14,050 nets, 0 DRC, +427.6 ps setup at WC, +40.4 ps hold at BC), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps). `cit_dma` passed clock-tree synthesis and global route with no hold buffer (+534.6 / +40.1 ps) and its detailed route was stopped when the machine ran out of memory. The other 13 runs of the list were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
+| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles) | `make gate-test UNIT=cit_dma` |
+| gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | fails with `cit_dma` at gate level (`m_axi_wlast`, `m_axi_arvalid`) and with `cit_cmd` at gate level (`m_axi_wlast`, from the RTL of `cit_dma`) | `make gate-reset UNIT=...` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
 full block is above two million cells.
@@ -102,62 +112,79 @@ full block is above two million cells.
 Each line is a failing check, a missed target or a feature not yet built,
 with its reason.
 
-- Target 3 is missed after two attempts. On the input generator fixed in
-  the Error bound section, INT4 Q and INT4 V each cost about 4%, so the
-  worst head of the built design reaches 8.06% (`make error-bound`; CI
-  reports the miss without failing). The generator was not retuned. A
-  Hadamard rotation of Q and K in block fixed point and V coded around its
-  group middle are now specified bit for bit (Numerics, Rotation and V
-  middles) and reviewed (Design review, Review of the rotation and V
-  middles), but not built. Their NumPy pre-check gives 4.38% to 5.65% worst
-  head, so the target stays missed with them, because INT4 V alone costs
-  more than 3% (`python3 scripts/precheck_quant.py --smoothing none
-  rot-qk-fixed+v-group`).
-- Target 2 is missed after three attempts. Its last full-grid figure, with one
-  head on the RTL before this release's quantizer rework, is 73.00% against
-  80%, with the DRAM bytes at the model's minimum (`CIT_PERF_HEADS=1 make
-  perf`, perf_window, which fails on this). The full grid was not measured
-  again on this release's RTL, because its run did not finish in time, and
-  the 8-head run was not made. The quantizer now serves a d = 128 KV tile in
-  1,023.5 cycles when its tiles have landed ahead and 1,061.3 when they land
-  just in time (`make test-kvq`), but in the job it takes 1,189.0 cycles per
-  tile on a 4x32x32 grid, where the cores' reads share its banks, and
-  utilization there is unchanged (89.48%). The main limit is the tile
-  manager's wait for a victim: a group's union box is larger than the 31 KV
-  slots, so a miss waits until every core has copied the tile it replaces.
-  A deeper fetch queue overflowed a slot count in window_244 and was taken
-  out. Keeping two slots out of residency gives 88.2% at 1.045 times the
-  byte minimum in the tile manager's timed unit model, and is not built
-  (Verification, Target 2).
-- The full block has not been timed. `make synth UNIT=cit_top` now
-  synthesizes every distinct unit in its own run with its sub-units as black
-  boxes, links the netlists and times them in OpenSTA, with a timing model
-  per core. Only `cit_fmcu_dpu`, `cit_fmcu` (linked with its eight DPUs, no
-  failing path), `cit_stmu`, `cit_cmd`, `cit_gbuf` and `cit_gbuf_xbar`
-  finished. `cit_rfu`, `cit_pquant`, `cit_post` and `cit_dma` were stopped
-  for memory or time on a machine shared with other builds, so the core and
-  top-level links, the timing-model path and the minimal build have never
-  run, and the paths between units (the KV broadcast to the cores, the
-  scheduler to the RFU and the accumulator, the tile manager's addresses
-  into the DMA) are untimed (Implementation, Whole block).
-- The crossbar fix of `cit_gbuf` (request queues, read latency 5) is built,
-  and `cit_gbuf` keeps +841.4 ps at the slow corner after synthesis, but its
-  placement was not run again, so the last placed figure (-81.2 ps, on the
-  old crossbar) is not yet replaced. The slot allocator's allocation ready
-  still depends combinationally on the tile manager's request and is now
-  the worst path of the unit.
-- No unit passes `make pnr` yet. `cit_dma` stops in clock-tree synthesis,
-  where the resizer reaches its buffer limit on about 1,900 hold
-  violations. They all start at input ports, whose minimum input delay of
-  50 ps is taken from the ideal clock while the receiving flops see the
-  inserted clock tree, so the constraints must budget the launching unit's
-  clock latency. `cit_rfu_rfe` passed clock-tree synthesis and global route
-  with no setup, hold or antenna violation, and was stopped in detailed
-  route. Only `cit_fp32_add` has a finished layout (Implementation, Layout).
-- Gate level: with the synthesized `cit_dma` inside `cit_top`, the smoke
-  test passes bit-exact (`make gate-test UNIT=cit_dma`). No other unit has
-  been run at gate level, and the X-reset check in Icarus did not finish for
-  any unit (Implementation, Gate level).
+- Target 3 is missed after three attempts. The built design rotates Q and K
+  by a Walsh-Hadamard matrix and codes V around its group middle (Numerics,
+  Rotation and V middles), which lowers the worst head on the input generator
+  fixed in the Error bound section from 8.06% to 5.65% (4.38% to 5.65% over
+  the six configurations, `make error-bound`; CI reports the miss without
+  failing). INT4 V alone still costs more than 3% on those inputs, so no
+  exact preparation inside Q4K8P8V4 reaches the target, and the generator was
+  not retuned.
+- The abort_landing test fails in the default build and passes in the
+  minimal one. It aborts a job while its KV tile is landing, and the stream
+  monitor reports a post of the aborted tag offered two cycles after the
+  drain began. Microarchitecture, Tile manager lets posts already in the core
+  queues, and a hand-over whose slot count has been raised, go on to the
+  cores, which drop them by tag. The monitor sees only the queue outputs, so
+  it cannot tell such a post from a new one. Records, output memory and the
+  jobs behind the abort are correct in that run. The test stays in and is
+  reported as a known issue (`TOP_KNOWN_FAILING` in `dv/tb/top.mk`) until the
+  monitor watches the queue pushes.
+- Target 2 is missed after three attempts. The full grid with one head gives
+  73.48% against 80%, with the DRAM bytes at the model's minimum
+  (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
+  V middles cost one KV slot (30 instead of 31), which raised the byte
+  minimum by 2.1% and took 1.0 point of utilization (74.47% before). The 8-head
+  run was not made. The quantizer serves a d = 128 KV tile in 1,018.0 cycles
+  when its tiles have landed ahead and 1,066.0 when they land just in time
+  (`make test-kvq`), but in the job it takes 1,243.7 cycles per tile, where
+  the cores' reads share its banks (design review finding X4). The main
+  limit is the tile manager's wait for a victim: a group's union box is
+  larger than the 30 KV slots, so a miss waits until every core has copied
+  the tile it replaces. Keeping two slots out of residency gave 88.2% at
+  1.045 times the byte minimum in the tile manager's timed unit model (with
+  31 slots), and is not built (Verification, Target 2).
+- Target 1 was not measured in full on this release's RTL. Its run was
+  stopped for time on a machine shared with the CI rehearsal. The last full
+  figure, 97.02%, is from the RTL before the FMCU went from 12 to 14 cycles,
+  and one pass alone is 21 cycles slower than before (90.58%).
+- The whole block is timed only in part, and `cit_sas` misses. `make synth
+  UNIT=cit_top` synthesizes every distinct unit in its own run, links the
+  netlists and times them in OpenSTA with a timing model per core, and the
+  FMCU, RFU and Post join each core as timing models, because a core is
+  about 2.5 million cells. On the default build the top-level link passes
+  at +155.3 ps with `cit_kvq` left open (`SYN_LINK_OPEN=cit_kvq`), and the
+  paths between units keep at least +942.9 ps. The core link misses by 35.8
+  ps inside `cit_sas`, and by 58.2 ps on this release's `cit_sas` alone: the
+  intake's return-FIFO read pointer drives the write enables of 51 words of
+  the V-scale store through one gate (15 cells, 1,560 ps in one NAND2), which
+  needs a registered, duplicated write enable. `cit_kvq` with the rotation
+  and the V middles, `cit_fmcu` linked on this release's DPU (the DPU alone
+  keeps +557.4 ps, 90,166 cells) and every unit of the minimal build were
+  not run (Implementation, Whole block).
+- The placement of `cit_gbuf` was not run again on its new crossbar (it was
+  stopped in global placement to free memory), so the last placed figure
+  (-81.2 ps, on the old crossbar) is not yet replaced. The allocation ready
+  is now a flop, so a request for a class without a free slot waits one
+  more cycle and two allocations are at least two cycles apart.
+- Layout is met for three of the 17 runs of `make pnr`: `cit_rfu_rfe`,
+  `cit_fp32_add` and `cit_fp32_mul`. The minimum port delays of a unit are
+  now measured from the clock at one of its own flops, so the clock tree no
+  longer needs hold buffers at the inputs. `cit_dma` passed clock-tree
+  synthesis and global route, and its detailed route was stopped by the
+  kernel when the machine ran out of memory (9.9 GB, shared with other
+  runs). The other 13 runs, among them `cit_sas`, `cit_cmd`, `cit_stmu`,
+  `cit_kvq` and the parts of `cit_gbuf`, were not run for time. Each takes
+  about an hour per 30,000 cells here (Implementation, Layout).
+- The X-reset check fails. Started from all-X in Icarus, `m_axi_wlast`
+  stays unknown until the first write beat, because it is the `last` field
+  of the unreset head entry of the DMA's W queue (it must be reset or gated
+  with `m_axi_wvalid`). With the `cit_dma` netlist, `m_axi_arvalid` also
+  goes unknown, because the read step looks up the drain bit of an unreset
+  tag of a burst that is not valid (the term must be qualified with the
+  burst's valid, as the skip term is). In silicon both settle to a defined
+  value, but the check requires every control output known. The smoke test
+  with the `cit_dma` netlist is bit-exact (Implementation, Gate level).
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
@@ -176,19 +203,22 @@ with its reason.
   with abc pdr in 1,000 seconds. Every property of the DMA, FIFO and
   slot-allocator proofs also runs as a concurrent assertion in the bound
   checkers at the full sizes.
-- CI time is not shown at the half hour. The last rehearsal of `.ci/run` on
-  a clean clone of this release shared the machine with two windowed
-  simulations. It passed lint, elaboration, the unit tests, the 53
-  top-level tests of both builds, the 16 proofs and the error-bound report,
-  the mutants, and coverage after one exclusion was re-pointed to its moved
-  line. The pass took about 40 minutes, most of the tail in the two
-  abort-drain mutant rows, whose fault forces a full rebuild of the
-  top-level model.
-- Mutant M38 (the INT8 scale stage's round flag reset to 1) survives
-  `make test-post` and is waived until a test resets Post between a row
-  group and the next fill of its buffer (Verification, Mutants). The
-  quantizer's new units have no mutant rows of their own yet, beyond the
-  rows re-pointed from the lines that moved into them.
+- CI time is above the half hour. The last landed CI run took 1,960 s, and
+  this release adds nine top-level tests to the default build, nine to the
+  minimal build (the three abort tests take 5 to 13 minutes each on a loaded
+  machine), two unit tests and eight mutant rows. Its rehearsal of `.ci/run`
+  shared the machine with layout and synthesis runs and was not timed to
+  the end. The first attempt stopped on the DMA unit test, which still
+  assumed 416-word KV slots, and the rerun on the same tree passed lint,
+  elaboration, the unit tests, the 19 minimal-build tests, the 16 proofs
+  and the error-bound report before this text was written.
+- Mutants M38 and M41 are waived, each with its reason in Verification,
+  Mutants. M38 (the INT8 scale stage's round flag reset to 1) survives
+  `make test-post` until a test resets Post between a row group and the next
+  fill of its buffer. M41 (a quantizer drop allowed in the cycle another item
+  pushes its staging decrement) survives `make test-kvq`, whose drain streams
+  have not produced that cycle, until a directed test sweeps a drain over the
+  end of an item's reads.
 - The quantizer drops a draining tag's landing beats after 16 cycles
   (`DROP_DELAY`), which assumes a DMA beat is accepted within one grant per
   client of its bank. With the request queues of the global buffer a beat
