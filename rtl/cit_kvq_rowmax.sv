@@ -116,7 +116,7 @@ module cit_kvq_rowmax
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (word_valid_q && group_last),
-      .in_magnitude(group_max_next),
+      .in_amax     ({1'b0, group_max_next, 16'h0000}),
       .in_cinv     (word_side_q.key ? FP32_INV_127 : FP32_INV_7),
       .in_meta     (1'b0),
       .out_valid   (out_valid),

@@ -1,4 +1,4 @@
-// Group scale and its reciprocal from a max-abs magnitude.
+// Group scale and its reciprocal from a max-abs value.
 module cit_kvq_scale
   import cit_pkg::*;
   import cit_fp_pkg::*;
@@ -8,7 +8,7 @@ module cit_kvq_scale
     input  logic               clk,
     input  logic               rst_n,
     input  logic               in_valid,
-    input  logic  [      14:0] in_magnitude,  // BF16 without its sign
+    input  fp32_t              in_amax,       // not negative
     input  fp32_t              in_cinv,
     input  logic  [META_W-1:0] in_meta,
     output logic               out_valid,
@@ -25,7 +25,7 @@ module cit_kvq_scale
     bf16_t             scale;
   } recip_side_t;
 
-  // MAGNITUDE TIMES CINV
+  // MAX-ABS TIMES CINV
   logic [MUL_STAGES-1:0] mul_valid_q;
   logic [MUL_STAGES-1:0][META_W-1:0] mul_meta_q;
   logic mul_enable;
@@ -37,7 +37,7 @@ module cit_kvq_scale
       .clk  (clk),
       .rst_n(rst_n),
       .en   (mul_enable),
-      .a    ({1'b0, in_magnitude, 16'h0000}),
+      .a    (in_amax),
       .b    (in_cinv),
       .y    (mul_product)
   );

@@ -19,8 +19,6 @@ module cit_kvq_vmid
 );
 
   localparam int unsigned ADD_STAGES = FP_ADD_LATENCY;
-  localparam int unsigned MUL_STAGES = FP_MUL_LATENCY;
-  localparam int unsigned RECIP_STAGES = RECIP_LATENCY;
   localparam logic [7:0] MID_LIMIT_EXP = 8'd247;  // 2^120
 
   typedef struct packed {
@@ -40,12 +38,6 @@ module cit_kvq_vmid
     logic [META_W-1:0] meta;
     bf16_t             mid;
   } mid_side_t;
-
-  typedef struct packed {
-    logic [META_W-1:0] meta;
-    bf16_t             mid;
-    bf16_t             scale;
-  } recip_side_t;
 
   // Halving is exact except where it falls below 2^-126, which flushes to a zero of its sign.
   function automatic fp32_t half_of(bf16_t x);
@@ -190,99 +182,25 @@ module cit_kvq_vmid
     end
   end
 
-  // AMAX TIMES CINV
-  logic [MUL_STAGES-1:0] mul_valid_q;
-  mid_side_t [MUL_STAGES-1:0] mul_side_q;
-  logic mul_enable;
-  fp32_t mul_product;
+  // SCALE AND INVERSE
+  mid_side_t scale_side_out;
 
-  assign mul_enable = amax_valid_q || (mul_valid_q != '0);
-
-  cit_fp32_mul u_mul (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (mul_enable),
-      .a    (amax_q),
-      .b    (FP32_INV_7),
-      .y    (mul_product)
+  cit_kvq_scale #(
+      .META_W($bits(mid_side_t))
+  ) u_scale (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (amax_valid_q),
+      .in_amax    (amax_q),
+      .in_cinv    (FP32_INV_7),
+      .in_meta    (amax_side_q),
+      .out_valid  (out_valid),
+      .out_scale  (out_scale),
+      .out_inverse(out_inverse),
+      .out_meta   (scale_side_out)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mul_valid_q <= '0;
-    end else if (mul_enable) begin
-      mul_valid_q <= {mul_valid_q[MUL_STAGES-2:0], amax_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mul_enable) begin
-      mul_side_q <= {mul_side_q[MUL_STAGES-2:0], amax_side_q};
-    end
-  end
-
-  // SCALE ROUNDING
-  logic round_valid_q;
-  recip_side_t round_side_q;
-  logic mul_out_valid;
-
-  assign mul_out_valid = mul_valid_q[MUL_STAGES-1];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      round_valid_q <= 1'b0;
-    end else begin
-      round_valid_q <= mul_out_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mul_out_valid) begin
-      round_side_q <= '{
-          meta: mul_side_q[MUL_STAGES-1].meta,
-          mid: mul_side_q[MUL_STAGES-1].mid,
-          scale: fp32_to_bf16(mul_product)
-      };
-    end
-  end
-
-  // RECIPROCAL
-  logic [RECIP_STAGES-1:0] recip_valid_q;
-  recip_side_t [RECIP_STAGES-1:0] recip_side_q;
-  logic recip_enable;
-  fp32_t recip_result;
-  recip_side_t recip_side_out;
-
-  assign recip_enable = round_valid_q || (recip_valid_q != '0);
-
-  cit_recip u_recip (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (recip_enable),
-      .x    ({round_side_q.scale, 16'h0000}),
-      .y    (recip_result)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_valid_q <= '0;
-    end else if (recip_enable) begin
-      recip_valid_q <= {recip_valid_q[RECIP_STAGES-2:0], round_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (recip_enable) begin
-      recip_side_q <= {recip_side_q[RECIP_STAGES-2:0], round_side_q};
-    end
-  end
-
-  // OUTPUT
-  assign recip_side_out = recip_side_q[RECIP_STAGES-1];
-  assign out_valid = recip_valid_q[RECIP_STAGES-1];
-  assign out_mid = recip_side_out.mid;
-  assign out_scale = recip_side_out.scale;
-  assign out_meta = recip_side_out.meta;
-  assign out_inverse = (recip_side_out.scale[14:0] == '0) ? FP32_ZERO : recip_result;
+  assign out_mid  = scale_side_out.mid;
+  assign out_meta = scale_side_out.meta;
 
 endmodule
