@@ -78,7 +78,7 @@ missed targets are listed under Known issues.
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,475 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the rotation and the V middles (FMCU latency 12). With them (FMCU latency 14) the full run was not finished; one pass alone (one head, 512 queries) takes 144,709 busy cycles against 144,688 before (90.58%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
 | target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.48% (missed), DRAM bytes 1.0000 times the minimum for 30 KV slots (32,505,856 bytes, compulsory 12,582,912), quantizer 1,243.7 cycles per KV tile in the job (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. The RTL before the V middles, with 31 KV slots, gave 74.47% and 31,850,496 bytes. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
-| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.0 with every tile landed ahead (worst tile 1,024), 1,066.0 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
+| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
 | top-level tests, default build | bit-exact | 52 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 11 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). abort_landing fails on a stream-monitor rule (Known issues) | `make test-top` |
@@ -135,8 +135,8 @@ with its reason.
   (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
   V middles cost one KV slot (30 instead of 31), which raised the byte
   minimum by 2.1% and took 1.0 point of utilization (74.47% before). The 8-head
-  run was not made. The quantizer serves a d = 128 KV tile in 1,018.0 cycles
-  when its tiles have landed ahead and 1,066.0 when they land just in time
+  run was not made. The quantizer serves a d = 128 KV tile in 1,018.1 cycles
+  when its tiles have landed ahead and 1,068.2 when they land just in time
   (`make test-kvq`), but in the job it takes 1,243.7 cycles per tile, where
   the cores' reads share its banks (design review finding X4). The main
   limit is the tile manager's wait for a victim: a group's union box is
