@@ -81,7 +81,7 @@ missed targets are listed under Known issues.
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 52 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 11 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). abort_landing fails on a stream-monitor rule (Known issues) | `make test-top` |
+| top-level tests, default build | bit-exact | 52 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 11 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). All pass | `make test-top` |
 | top-level tests, all options 0 | bit-exact | 19 tests: the 10 of the last release (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), the 3 new abort tests and the 6 rotation and V-middle tests | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
@@ -120,16 +120,17 @@ with its reason.
   failing). INT4 V alone still costs more than 3% on those inputs, so no
   exact preparation inside Q4K8P8V4 reaches the target, and the generator was
   not retuned.
-- The abort_landing test fails in the default build and passes in the
-  minimal one. It aborts a job while its KV tile is landing, and the stream
-  monitor reports a post of the aborted tag offered two cycles after the
-  drain began. Microarchitecture, Tile manager lets posts already in the core
-  queues, and a hand-over whose slot count has been raised, go on to the
-  cores, which drop them by tag. The monitor sees only the queue outputs, so
-  it cannot tell such a post from a new one. Records, output memory and the
-  jobs behind the abort are correct in that run. The test stays in and is
-  reported as a known issue (`TOP_KNOWN_FAILING` in `dv/tb/top.mk`) until the
-  monitor watches the queue pushes.
+- The stream monitor's drain rule is stricter than the specification. It
+  flags any post of a draining tag first offered to a core after the drain
+  began, while Microarchitecture, Tile manager lets a hand-over whose slot
+  count has been raised, and the posts already in the core queues, go on to
+  the cores, which drop them by tag. The monitor sees only the queue
+  outputs, so it cannot tell such a post from a new one. On the RTL before
+  the V middles, abort_landing (default build) failed on this rule with a
+  post offered two cycles into the drain, while records, output memory and
+  the jobs behind the abort were correct. On this release's RTL the test
+  passes in both builds, by timing. The monitor must watch the queue pushes
+  to check the rule as specified.
 - Target 2 is missed after three attempts. The full grid with one head gives
   73.48% against 80%, with the DRAM bytes at the model's minimum
   (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
