@@ -40,6 +40,8 @@ module cit_kvq_checker
     input logic                            scale_pending_q,
     input logic                            pack_push,
     input logic                            inverse_read,
+    input logic                            word_valid,
+    input logic                            word_is_v,
     input logic         [             4:0] inverse_address,
     input logic                            inverse_write,
     input logic         [             4:0] inverse_write_address,
@@ -187,6 +189,12 @@ module cit_kvq_checker
   else $error("scale word and data word pushed together");
 
   // V SCALE STORES
+  // The inverse and middle RAMs hold 3 KB, so they are read only for a V word that is taken.
+  a_inverse_read_v_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inverse_read |-> (word_valid && word_is_v))
+  else $error("inverse and middle RAMs read without a V word taken");
+
   a_inverse_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(inverse_read && inverse_write && (inverse_address == inverse_write_address)))
