@@ -82,13 +82,13 @@ missed targets are listed under Known issues.
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
 | top-level tests, default build | bit-exact | 52 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 11 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). All pass | `make test-top` |
-| top-level tests, all options 0 | bit-exact | 19 tests: the 10 of the last release (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), the 3 new abort tests and the 6 rotation and V-middle tests | `make test-top-minimal` |
+| top-level tests, all options 0 | bit-exact | 19 tests: the 10 of the last release (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), the 3 new abort tests and the 6 rotation and V-middle tests. All pass | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
-| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 37 rows: the 36 that run were killed in the last CI rehearsal, and M38 is waived with its reason (Verification, Mutants) | `make mutants` |
-| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.0% of lines and 98.1% of branches, every cover point hit | `make coverage` |
+| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 46 rows: in the last rehearsal 44 were killed or waived (M38 and M41, with their reasons in Verification, Mutants) and M26 survived, which a checker assertion added after it now catches | `make mutants` |
+| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 73,843 before, 69,682 after, slack +545.5 ps at WC | `make synth UNIT=cit_fmcu_dpu` |
 | `cit_gbuf` (banks, crossbar with request queues, registered alloc ready) after synthesis | no negative slack at 2,500 ps | +1,042.7 ps setup at WC, +7.5 ps hold at BC, 115,498 cells, 64 macros | `make synth UNIT=cit_gbuf` |
@@ -205,14 +205,20 @@ with its reason.
   slot-allocator proofs also runs as a concurrent assertion in the bound
   checkers at the full sizes.
 - CI time is above the half hour. The last landed CI run took 1,960 s, and
-  this release adds nine top-level tests to the default build, nine to the
-  minimal build (the three abort tests take 5 to 13 minutes each on a loaded
-  machine), two unit tests and eight mutant rows. Its rehearsal of `.ci/run`
-  shared the machine with layout and synthesis runs and was not timed to
-  the end. The first attempt stopped on the DMA unit test, which still
-  assumed 416-word KV slots, and the rerun on the same tree passed lint,
-  elaboration, the unit tests, the 19 minimal-build tests, the 16 proofs
-  and the error-bound report before this text was written.
+  this release adds nine top-level tests to each build (the three abort
+  tests take 5 to 13 minutes each on a loaded machine), two unit tests and
+  eight mutant rows. Its rehearsal of `.ci/run`, on a clean clone shared
+  with layout and synthesis runs, first stopped on the DMA unit test, which
+  still assumed 416-word KV slots. The rerun on the same tree took 46.5
+  minutes and passed lint, elaboration, the unit tests, all 52 default and
+  19 minimal top-level tests, the 16 proofs and the error-bound report. It
+  failed two steps that were then mended and not rehearsed again: coverage
+  (99.1% of lines, 98.4% of branches, but one exclusion pointed at a moved
+  line) and the mutants (44 of 45 rows killed or waived). M26, the
+  quantizer's inverse-RAM read enable widened to every word, no longer
+  changed any result once the lanes take the inverse entry in the cycle
+  after its read. A checker assertion now holds those RAM reads to V words
+  taken, which catches it.
 - Mutants M38 and M41 are waived, each with its reason in Verification,
   Mutants. M38 (the INT8 scale stage's round flag reset to 1) survives
   `make test-post` until a test resets Post between a row group and the next
