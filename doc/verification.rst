@@ -791,6 +791,13 @@ shared machine, two at a time:
   starts a fill of buffer ``b`` in the first cycle after the reset, and
   checks every row against the model. It has not been written yet, and the
   waiver is removed when it lands.
+* M26 (the quantizer's inverse-RAM read enable widened from V words taken to
+  every word) survived ``top:smoke`` in the last rehearsal. Since the V
+  middles, the lanes take the inverse entry in the cycle after its read, so
+  the extra reads change no result. The checker now asserts that the
+  inverse and middle RAMs are read only for a V word taken, which holds
+  their read power to V words and fails on the first Q or K word under M26.
+  The row has not been run again since.
 * M41 survives ``test-kvq`` and is waived. It lets the quantizer drop an
   item of a draining tag while its staging-decrement queue has no credit left,
   or in the cycle that another item pushes its own decrement, so one

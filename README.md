@@ -87,7 +87,7 @@ missed targets are listed under Known issues.
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
-| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 46 rows: in the last rehearsal 44 were killed or waived (M38 and M41, with their reasons in Verification, Mutants) and M26 survived, which a checker assertion added after it now catches | `make mutants` |
+| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows: in the last rehearsal 44 were killed or waived (M38 and M41, with their reasons in Verification, Mutants) and M26 survived, which a checker assertion added after it now catches | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 73,843 before, 69,682 after, slack +545.5 ps at WC | `make synth UNIT=cit_fmcu_dpu` |
