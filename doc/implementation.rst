@@ -475,8 +475,8 @@ the top run. ``SYN_MODEL_PARTS=`` links the whole netlist instead.
 Runs
 ~~~~
 
-The runs below read the RTL of this branch, the default build, between
-13:53 and 17:00 on 21 December, under a load average between 15 and 25 and
+The runs below read the RTL before the rotation and the V middles, the
+default build, between 13:53 and 17:00 on 21 December, under a load average between 15 and 25 and
 with the free memory of the machine at times near zero. ``cit_fmcu_dpu``,
 ``cit_fmcu`` and ``cit_stmu`` were taken from the earlier runs on commit
 555b9c3, because no file that they read has changed since. Times are wall
@@ -838,17 +838,16 @@ took 52 minutes. The following were not run or did not finish by 17:00:
      - its summary and crossings were read at 17:05, the ten worst paths
        and the ``BETWEEN`` lines were not
    * - the parts of the rotation, V middles and FMCU latency 14 changes
-     - from the branch heads (``wt-core`` at 2db9466, ``wt-rot`` at 063dab1
-       merged with ``wt-vmid`` at a4c791e, whose RTL merged cleanly):
+     - on this release's RTL of those units, before their final merge:
        ``cit_sas`` (128,185 cells and 148 macros, -58.2 ps at WC, 1,000 or
        more failing endpoints on the same V-scale path) and ``cit_pquant``
        (30,290 cells and 8 macros, +1,242.5 ps) finished, and so did
        ``cit_fmcu_dpu`` at 17:04 (90,166 cells, +557.4 ps at WC, no failing
        endpoint, 12 min 26 s). ``cit_fmcu``, ``cit_kvq`` and every link of
-       those branches were not started. Both ``wt-core`` and
-       ``wt-vmid`` set ``NUM_KV_SLOTS`` to 30, which changes the ports and
-       slot logic of ``cit_gbuf`` and ``cit_stmu``, so these two parts and
-       ``cit_top`` must also be synthesized again after the merge
+       that RTL were not started. ``NUM_KV_SLOTS`` went to 30 with the V
+       middles, which changes the ports and slot logic of ``cit_gbuf`` and
+       ``cit_stmu``, so these two parts and ``cit_top`` must also be
+       synthesized again
    * - ``make place UNIT=cit_gbuf`` on the current RTL
      - stopped after 90 minutes, 55 of them in timing-driven global
        placement (overflow 0.30), to free its 4.3 GB for the linked runs when
