@@ -65,9 +65,9 @@ module cit_fmcu_mid
       logic  scale_nan;
       logic  sum_zero;
       scale = row_scales_s3[group];
-      scale_zero = scale[14:7] == '0;
-      scale_inf = (scale[14:7] == 8'hFF) && (scale[6:0] == '0);
-      scale_nan = (scale[14:7] == 8'hFF) && (scale[6:0] != '0);
+      scale_zero = fp32_is_zero(bf16_to_fp32(scale));
+      scale_inf = fp32_is_inf(bf16_to_fp32(scale));
+      scale_nan = fp32_is_nan(bf16_to_fp32(scale));
       sum_zero = code_sums_s3[group] == '0;
       u_partial_s3[group].sign = scale[15];
       if (scale_nan || (scale_inf && sum_zero)) begin
@@ -134,9 +134,9 @@ module cit_fmcu_mid
       logic  u_inf;
       logic  u_nan;
       mid = mids_s5[group];
-      mid_zero = mid[14:7] == '0;
-      mid_inf = (mid[14:7] == 8'hFF) && (mid[6:0] == '0);
-      mid_nan = (mid[14:7] == 8'hFF) && (mid[6:0] != '0);
+      mid_zero = fp32_is_zero(bf16_to_fp32(mid));
+      mid_inf = fp32_is_inf(bf16_to_fp32(mid));
+      mid_nan = fp32_is_nan(bf16_to_fp32(mid));
       u_zero = u_s5[group].special == SPECIAL_ZERO;
       u_inf = u_s5[group].special == SPECIAL_INF;
       u_nan = u_s5[group].special == SPECIAL_NAN;
