@@ -93,7 +93,7 @@ class Bench {
     return sign | (exponent << 23) | next(1u << 23);
   }
 
-  void add_block(bool allow_windowed) {
+  void add_block(bool allow_windowed, bool int8_full = false) {
     Block b;
     b.job = job_;
     b.tag = tag_;
@@ -101,9 +101,9 @@ class Bench {
     bank_ ^= 1;
     b.d128 = chance(50);
     b.half_valid = b.d128 ? 1u : (chance(70) ? 3u : 1u);
-    b.int8 = kHasInt8 && chance(50);
+    b.int8 = kHasInt8 && (int8_full || chance(50));
     b.group = static_cast<int>(next(3));
-    const bool windowed = allow_windowed && chance(60);
+    const bool windowed = allow_windowed && !int8_full && chance(60);
     b.qhalf_valid = windowed ? 1u + next(3) : 3u;
     const int d_bytes = b.d128 ? 256 : 128;
     b.token_stride = static_cast<uint32_t>(d_bytes * (1 + next(3)));
@@ -122,7 +122,7 @@ class Bench {
       b.order[0] = static_cast<int>(next(2));
       b.order[1] = 1 - b.order[0];
     } else {
-      const int rows = chance(70) ? kRows : static_cast<int>(next(kRows + 1));
+      const int rows = int8_full || chance(70) ? kRows : static_cast<int>(next(kRows + 1));
       for (int h = 0; h < 2; ++h) {
         Half& half = b.out[h];
         half.run_w = 64;
@@ -316,6 +316,41 @@ class Bench {
       gap_ = static_cast<int>(next(40));
     }
   }
+
+  // RESET BETWEEN ROW GROUPS
+  // Keeps the first row groups of the last block and returns the bursts they write
+  size_t keep_row_groups(int count) {
+    const Block& b = blocks_.back();
+    finals_.resize(static_cast<size_t>(count));
+    const int rows_per_group = kRowGroupRows * (!b.d128 && (b.half_valid & 2u) ? 2 : 1);
+    return observed_ + static_cast<size_t>(count * rows_per_group);
+  }
+
+  // Asserts rst_n between clock edges, holds it for some cycles and releases it before a rising
+  // edge. Whatever Post held is lost, so the bench forgets the unwritten rows and starts again with
+  // every credit, as the core does after its own reset.
+  void reset_pulse(int low_cycles) {
+    idle();
+    top_->rst_n = 0;
+    top_->eval();
+    for (int i = 0; i < low_cycles; ++i) tick();
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
+    block_stream_.clear();
+    finals_.clear();
+    accepted_blocks_ = static_cast<int>(blocks_.size());
+    block_shown_ = false;
+    credits_ = kBufs;
+    lane_ = -1;
+    gap_ = 0;
+    bank_ = 0;
+    expected_.resize(observed_);
+    beat_ = 0;
+    markers_.resize(markers_seen_);
+  }
+
+  bool writes_idle() const { return beat_ == 0 && !top_->wr_valid; }
 
   // ABORT
   // The bench plays the core: once a job's tag drains it sends no more of the job's blocks and
@@ -519,6 +554,62 @@ int run(VerilatedContext* context, const char* name, uint32_t seed, int blocks, 
   return bench.errors;
 }
 
+// A row group of INT8 output completes, Post is reset with nothing in flight, and the next block's
+// first row group starts filling a few cycles after the reset. Every row of that block must still be
+// bit-exact. The sweep covers both row group buffers (the count of row groups before the reset), the
+// wait before the reset and the wait after it, so the first fill lands inside the reciprocal latency.
+int run_reset_between_row_groups(VerilatedContext* context, uint32_t seed) {
+  if (!kHasInt8) {
+    std::printf("reset between row groups: not run, this build has no INT8 output\n");
+    return 0;
+  }
+  const int waits_before[] = {0, 3, 20};
+  const int waits_after[] = {0, 1, 2, 3, 5, 8, 12};
+  int failures = 0;
+  int cases = 0;
+  size_t bursts = 0;
+  for (int groups = 1; groups <= 2 * kHalfRowGroups; ++groups) {
+    for (const int before : waits_before) {
+      for (const int after : waits_after) {
+        Bench bench(context, seed + static_cast<uint32_t>(cases));
+        ++cases;
+
+        // first block, cut after its row groups
+        bench.add_block(false, true);
+        const size_t target = bench.keep_row_groups(groups);
+        uint64_t limit = bench.cycles() + 40000;
+        while ((bench.bursts() < target || !bench.writes_idle()) && bench.cycles() < limit && !bench.errors) {
+          bench.step(90);
+        }
+        if (bench.bursts() != target) bench.error("rows before the reset not written");
+        for (int i = 0; i < before; ++i) bench.step(100);
+        const size_t before_reset = bench.bursts();
+        bench.reset_pulse(3);
+
+        // next block, filled right after the reset
+        for (int i = 0; i < after; ++i) bench.step(100);
+        bench.add_block(false, true);
+        bench.add_job_end();
+        limit = bench.cycles() + 40000;
+        while (!bench.done() && bench.cycles() < limit && bench.errors == 0) bench.step(90);
+        if (!bench.done() && bench.errors == 0) bench.error("timed out");
+        for (int i = 0; i < 50; ++i) bench.step(100);
+        if (bench.credits() != kBufs) bench.error("buffer credits not all returned");
+        bursts += bench.bursts() - before_reset;
+        if (bench.errors) {
+          std::printf("reset between row groups: %d row groups, reset %d cycles after the last write, "
+                      "next fill %d cycles after the reset: %d errors\n",
+                      groups, before, after, bench.errors);
+          ++failures;
+        }
+      }
+    }
+  }
+  std::printf("reset between row groups: %d cases, %zu row bursts after the resets, %d failing cases\n", cases,
+              bursts, failures);
+  return failures;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -529,6 +620,7 @@ int main(int argc, char** argv) {
   failures += run(context.get(), "windowed", 12, 40, true, 90);
   failures += run(context.get(), "stalled writes", 13, 24, true, 30);
   failures += run(context.get(), "aborts", 14, 60, true, 70, 4);
+  failures += run_reset_between_row_groups(context.get(), 1500);
   std::printf("%s\n", failures == 0 ? "PASS" : "FAIL");
   return failures == 0 ? 0 : 1;
 }
