@@ -778,19 +778,19 @@ shared machine, two at a time:
   with the wrong record status. Each changes the numbering of Verilator's
   temporaries and the model's header, so 44 and 46 C++ files changed and the
   whole model was recompiled.
-* M38 survives ``test-post`` and is waived, the only waiver of the table. It
+* M38 is killed by ``test-post`` in its reset case (141 s for the row). It
   resets ``round_valid_q`` of the scale path to 1, so one scale completion
   with the side fields left in ``round_side_q`` reaches the scale tables a
   reciprocal latency after the reset. Its table write is overwritten before
   any read. When it names chunk 3 of a buffer whose fill has started in
   those first cycles, though, that buffer's row count runs one ahead and the
   last row's scales are read before they are written. No top-level job
-  reaches Post that early, and the Post unit test starts its first fill
-  later, so the fault is reachable but no test covers it. The missing unit
-  test resets Post right after a row group of buffer ``b`` has completed,
-  starts a fill of buffer ``b`` in the first cycle after the reset, and
-  checks every row against the model. It has not been written yet, and the
-  waiver is removed when it lands.
+  reaches Post that early. The reset case of the Post unit test runs an INT8
+  block for 1 to 16 row groups, resets Post 0, 3 or 20 cycles after the last
+  write, offers the next INT8 block 0 to 12 cycles after the reset and checks
+  every row of it against the model (336 cases). Under M38, 141 cases fail
+  with write data mismatches, every one with an odd count of row groups
+  before the reset and the next block offered at most 8 cycles after it.
 * M26 (the quantizer's inverse-RAM read enable widened from V words taken to
   every word) survived ``top:smoke`` in the last rehearsal. Since the V
   middles, the lanes take the inverse entry in the cycle after its read, so
