@@ -67,9 +67,9 @@ watchdog           a test fails when jobs are pending and no AXI handshake happe
                    200,000 cycles
 counter monitor    bytes read and written on the manager port, and bounds on busy cycles
 stream monitor     a bound module (``dv/tb/cit_stream_monitor.sv``) that passes every accepted
-                   job, DMA read request, quantizer work item and done, landing beat, core post
-                   and the drain vector to C++ through DPI, for the key-set check, the drain
-                   check and the quantizer's throughput
+                   job, DMA read request, quantizer work item and done, landing beat, slot count
+                   add, core post and the drain vector to C++ through DPI, for the key-set
+                   check, the drain check and the quantizer's throughput
 job watchdog       a test may bound the cycles from a job's submission to its record
 output fill        the output tensor is filled with a byte pattern before the job, and after it
                    every byte outside the job's rows must still hold the pattern
@@ -99,6 +99,27 @@ a KV slot hold the same tokens, that the rows fetched are the rows a work item
 marks valid, that the first flag of a query half is on its first served tile
 only, and that no read, work item or post of a tag is issued while its drain
 bit is set.
+
+The drain check follows Microarchitecture, Tile manager. A read or work item
+of a draining tag passes only if it was offered before the drain began,
+because its sender holds it until the handshake. Query block and KV tile
+posts are judged by their slot counts, because the monitor sees the core
+queues' outputs but not their pushes. A hand-over raises its slot's count by
+the number of cores served before it pushes, so the monitor keeps, per slot
+and generation, the count added minus the posts taken. When a tag's drain
+begins it copies these open counts, and every post of that tag taken during
+the drain must be paid from the copy. Posts already queued, held in an output
+register, or pushed by a hand-over whose count was raised before the drain
+therefore pass. A fifth post on a count of four, or a post whose count was
+added after the drain began, fails. A job-end marker carries no count, so it
+passes only if it was offered before the drain. The monitor prints how many
+posts each drain took this way. Events in the cycle the drain bit rises count
+as before the drain.
+
+The rule was checked with a scratch testbench that drives the monitor module
+alone. Posts queued or held before the drain passed, and a fifth post on a
+count of four, a post on a count added during the drain, and a job end first
+offered during the drain each failed.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.

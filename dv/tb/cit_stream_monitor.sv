@@ -17,6 +17,9 @@ module cit_stream_monitor
     input kvq_done_t                        done,
     input logic                             land_valid,
     input gbuf_wr_req_t                     land,
+    input logic                             slot_valid,
+    input logic                             slot_ready,
+    input slot_op_t                         slot_op,
     input logic       [NUM_CORES-1:0]       post_valid,
     input logic       [NUM_CORES-1:0]       post_ready,
     input core_post_t [NUM_CORES-1:0]       post,
@@ -69,6 +72,12 @@ module cit_stream_monitor
   );
 
   import "DPI-C" function void cit_monitor_land(input int addr);
+
+  import "DPI-C" function void cit_monitor_slot_add(
+    input int slot,
+    input int gen,
+    input int count
+  );
 
   import "DPI-C" function void cit_monitor_post(
     input int     core,
@@ -155,6 +164,11 @@ module cit_stream_monitor
       end
       if (land_valid) cit_monitor_land(int'(land.addr));
       if (done_valid) cit_monitor_done(int'(done.kind), int'(done.dest_slot));
+
+      // A post's count is raised before its pushes, so adds go ahead of the posts of the same cycle
+      if (slot_valid && slot_ready && slot_op.op == SLOT_OP_ADD) begin
+        cit_monitor_slot_add(int'(slot_op.slot), int'(slot_op.gen), int'(slot_op.count));
+      end
       for (int core = 0; core < NUM_CORES; core++) begin
         if (post_valid[core] && post_ready[core]) begin
           cit_monitor_post(core, int'(post[core].kind), int'(post[core].tag), int'(post[core].slot),
@@ -187,6 +201,9 @@ bind cit_top cit_stream_monitor u_stream_monitor (
     .done      (kvq_stmu_done),
     .land_valid(dma_kvq_land_valid),
     .land      (dma_gbuf_wr_req),
+    .slot_valid(stmu_gbuf_slot_valid),
+    .slot_ready(gbuf_stmu_slot_ready),
+    .slot_op   (stmu_gbuf_slot_op),
     .post_valid(stmu_core_post_valid),
     .post_ready(core_stmu_post_ready),
     .post      (stmu_core_post),

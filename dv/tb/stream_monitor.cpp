@@ -55,6 +55,9 @@ void StreamMonitor::reset() {
   v_slots_.clear();
   for (auto& block : block_) block = Block{};
   for (auto& since : drain_since_) since = UINT64_MAX;
+  slot_counts_.clear();
+  for (auto& counts : drain_counts_) counts.clear();
+  for (auto& posts : drain_posts_of_tag_) posts = 0;
   quant_by_stage_.clear();
   quant_items.clear();
   quant_open_ = 0;
@@ -282,9 +285,12 @@ void StreamMonitor::on_done(int kind, int dest_slot) {
 void StreamMonitor::on_post(int core, int kind, int tag, int slot, int gen, bool d128, unsigned half_valid,
                             unsigned qhalf_valid, uint64_t key_valid, unsigned serve, unsigned first,
                             unsigned last, bool int8_out) {
-  (void)gen;
   (void)int8_out;
-  check_drain(tag, "post", (post_clean_ >> (core & 3)) & 1);
+  if (kind == kPostQBlock || kind == kPostKvTile) {
+    check_drain_post(core, tag, slot, gen);
+  } else {
+    check_drain(tag, "job end", (post_clean_ >> (core & 3)) & 1);
+  }
   Block& block = block_[core & 3];
   if (kind == kPostQBlock) {
     block = Block{};
@@ -386,6 +392,11 @@ void StreamMonitor::on_drain(unsigned tags) {
     if ((tags >> tag) & 1) {
       if (drain_since_[tag] == UINT64_MAX) {
         drain_since_[tag] = cycle();
+        drain_counts_[tag].clear();
+        for (const auto& [slot, count] : slot_counts_) {
+          if (count.open) drain_counts_[tag][slot] = count;
+        }
+        drain_posts_of_tag_[tag] = 0;
         for (auto& [slot, works] : works_) {
           for (PendingWork& work : works) work.drained |= work.tag == static_cast<int>(tag);
         }
@@ -396,9 +407,21 @@ void StreamMonitor::on_drain(unsigned tags) {
       }
       drained_tags_seen |= 1u << tag;
     } else {
+      if (drain_since_[tag] != UINT64_MAX && drain_posts_of_tag_[tag]) {
+        std::printf("stream monitor: tag %u drain took %llu posts on counts raised before it\n", tag,
+                    static_cast<unsigned long long>(drain_posts_of_tag_[tag]));
+      }
       drain_since_[tag] = UINT64_MAX;
+      drain_counts_[tag].clear();
     }
   }
+}
+
+// SLOT COUNTS
+void StreamMonitor::on_slot_add(int slot, int gen, unsigned count) {
+  SlotCount& entry = slot_counts_[slot];
+  if (entry.gen != gen) entry = SlotCount{gen, 0};
+  entry.open += count;
 }
 
 void StreamMonitor::on_offers(bool read_clean, bool work_clean, unsigned post_clean) {
@@ -415,6 +438,51 @@ void StreamMonitor::check_drain(int tag, const char* what, bool offered_before_d
   }
 }
 
+// A hand-over whose count was raised before the drain finishes its pushes, and the cores take those
+// posts and the ones already queued. The monitor cannot see the pushes, so it allows a tag exactly the
+// posts that the open counts of its slots paid for when the drain began.
+void StreamMonitor::check_drain_post(int core, int tag, int slot, int gen) {
+  auto entry = slot_counts_.find(slot);
+  if (entry != slot_counts_.end() && entry->second.gen == gen && entry->second.open) --entry->second.open;
+
+  const uint64_t since = drain_since_[tag & 3];
+  if (since == UINT64_MAX || cycle() <= since) return;
+  auto paid = drain_counts_[tag & 3].find(slot);
+  if (paid != drain_counts_[tag & 3].end() && paid->second.gen == gen && paid->second.open) {
+    --paid->second.open;
+    ++drain_posts_of_tag_[tag & 3];
+    ++drain_posts;
+    return;
+  }
+  error(by_tag_[tag & 3].get(), "post of tag " + std::to_string(tag) + " from slot " + std::to_string(slot) +
+                                    " generation " + std::to_string(gen) + " taken by core " +
+                                    std::to_string(core) + " " + std::to_string(cycle() - since) +
+                                    " cycles into the tag's drain, beyond the counts raised before it");
+}
+
+// Items run in order, so while the next item's beats have all landed well before the current
+// item's done, the time between two dones is one item's 512 reads under the cores' bank traffic.
+void StreamMonitor::report_quantizer(const Job& job) const {
+  constexpr uint64_t kQueuedMargin = 64;
+  uint64_t cycles = 0;
+  unsigned timed = 0;
+  unsigned items = 0;
+  for (size_t index = 0; index < quant_items.size(); ++index) {
+    const QuantItem& item = quant_items[index];
+    if (item.job_sequence != job.sequence) continue;
+    ++items;
+    if (index == 0 || (item.kind != kKindK && item.kind != kKindV) || item.done_cycle == UINT64_MAX) continue;
+    const QuantItem& before = quant_items[index - 1];
+    if (before.job_sequence != job.sequence || before.done_cycle == UINT64_MAX) continue;
+    if (item.ready_cycle == UINT64_MAX || item.ready_cycle + kQueuedMargin > before.done_cycle) continue;
+    cycles += item.done_cycle - before.done_cycle;
+    ++timed;
+  }
+  if (!timed) return;
+  std::printf("stream monitor: job 0x%x quantizer %.1f cycles per K or V item over %u queued items (%u items)\n",
+              job.descriptor.job_id(), static_cast<double>(cycles) / timed, timed, items);
+}
+
 // KEY SETS
 void StreamMonitor::job_finished(Job& job, bool ran_to_end) {
   std::shared_ptr<Bound> bound;
@@ -425,6 +493,7 @@ void StreamMonitor::job_finished(Job& job, bool ran_to_end) {
       break;
     }
   }
+  if (present && job.descriptor.windowed()) report_quantizer(job);
   if (!present || !ran_to_end) return;
   if (!bound) {
     error(nullptr, "job 0x" + std::to_string(job.descriptor.job_id()) + " finished but its start was never seen");
@@ -518,6 +587,10 @@ void cit_monitor_done(int kind, int dest_slot) {
 
 void cit_monitor_land(int addr) {
   if (cit::g_monitor) cit::g_monitor->on_land(addr);
+}
+
+void cit_monitor_slot_add(int slot, int gen, int count) {
+  if (cit::g_monitor) cit::g_monitor->on_slot_add(slot, gen, static_cast<unsigned>(count));
 }
 
 void cit_monitor_post(int core, int kind, int tag, int slot, int gen, int head_dim_128, int half_valid,

@@ -65,6 +65,7 @@ class StreamMonitor {
                unsigned half_valid, int dest_slot, bool dest_upper);
   void on_done(int kind, int dest_slot);
   void on_land(unsigned address);
+  void on_slot_add(int slot, int gen, unsigned count);
   void on_post(int core, int kind, int tag, int slot, int gen, bool d128, unsigned half_valid,
                unsigned qhalf_valid, uint64_t key_valid, unsigned serve, unsigned first, unsigned last,
                bool int8_out);
@@ -80,6 +81,7 @@ class StreamMonitor {
   std::map<uint64_t, ExpectedKeys> expected_cache;        // by job sequence, computed at submission
   std::vector<QuantItem> quant_items;                     // every item since the last reset
   unsigned drained_tags_seen = 0;  // tags that ever had their drain bit raised
+  uint64_t drain_posts = 0;        // posts taken during their tag's drain on counts raised before it
   uint64_t checked_jobs = 0;
   uint64_t checked_queries = 0;
 
@@ -125,6 +127,11 @@ class StreamMonitor {
     uint64_t stride[3];
     unsigned offset;
   };
+  // Posts a slot's adds have paid for and that no core has taken yet
+  struct SlotCount {
+    int gen = -1;
+    unsigned open = 0;
+  };
   struct Block {
     bool valid = false;
     std::shared_ptr<Bound> bound;
@@ -139,6 +146,8 @@ class StreamMonitor {
   void apply(PendingWork& work, const PendingRead& read);
   void complete(PendingWork& work);
   void check_drain(int tag, const char* what, bool offered_before_drain = false);
+  void check_drain_post(int core, int tag, int slot, int gen);
+  void report_quantizer(const Job& job) const;
   uint64_t cycle() const;
 
   Harness* harness_;
@@ -150,6 +159,9 @@ class StreamMonitor {
   std::map<int, Content> k_slots_, v_slots_;
   Block block_[4];
   uint64_t drain_since_[4] = {UINT64_MAX, UINT64_MAX, UINT64_MAX, UINT64_MAX};
+  std::map<int, SlotCount> slot_counts_;         // by slot
+  std::map<int, SlotCount> drain_counts_[4];     // open counts when the tag's drain began
+  uint64_t drain_posts_of_tag_[4] = {0, 0, 0, 0};
   bool read_clean_ = false;   // offer taken this cycle began before its tag's drain
   bool work_clean_ = false;
   unsigned post_clean_ = 0;   // by core
