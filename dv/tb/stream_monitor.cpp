@@ -460,27 +460,48 @@ void StreamMonitor::check_drain_post(int core, int tag, int slot, int gen) {
                                     " cycles into the tag's drain, beyond the counts raised before it");
 }
 
-// Items run in order, so while the next item's beats have all landed well before the current
-// item's done, the time between two dones is one item's 512 reads under the cores' bank traffic.
+// Items run in order, and the next item takes over the reads at the last read of the one before,
+// so while every item's beats have landed well before the done of the item ahead of it the
+// quantizer reads without a gap. A V done trails its reads by the corner turn and a K done by less,
+// so a busy run is timed from the done of one item to the done of a later item of the same kind.
 void StreamMonitor::report_quantizer(const Job& job) const {
   constexpr uint64_t kQueuedMargin = 64;
   uint64_t cycles = 0;
+  uint64_t words = 0;
   unsigned timed = 0;
   unsigned items = 0;
+  auto close_run = [&](const std::vector<size_t>& run) {
+    for (size_t last = run.size(); last-- > 1;) {
+      if (quant_items[run[last]].kind != quant_items[run[0]].kind) continue;
+      cycles += quant_items[run[last]].done_cycle - quant_items[run[0]].done_cycle;
+      for (size_t k = 1; k <= last; ++k) words += quant_items[run[k]].stage_beats;
+      timed += static_cast<unsigned>(last);
+      return;
+    }
+  };
+  std::vector<size_t> run;
   for (size_t index = 0; index < quant_items.size(); ++index) {
     const QuantItem& item = quant_items[index];
     if (item.job_sequence != job.sequence) continue;
     ++items;
-    if (index == 0 || (item.kind != kKindK && item.kind != kKindV) || item.done_cycle == UINT64_MAX) continue;
-    const QuantItem& before = quant_items[index - 1];
-    if (before.job_sequence != job.sequence || before.done_cycle == UINT64_MAX) continue;
-    if (item.ready_cycle == UINT64_MAX || item.ready_cycle + kQueuedMargin > before.done_cycle) continue;
-    cycles += item.done_cycle - before.done_cycle;
-    ++timed;
+    const bool timed_item = (item.kind == kKindK || item.kind == kKindV) && item.done_cycle != UINT64_MAX &&
+                            item.ready_cycle != UINT64_MAX;
+    const bool queued = timed_item && !run.empty() && run.back() + 1 == index &&
+                        item.ready_cycle + kQueuedMargin <= quant_items[run.back()].done_cycle;
+    if (queued) {
+      run.push_back(index);
+      continue;
+    }
+    close_run(run);
+    run.clear();
+    if (timed_item) run.push_back(index);
   }
+  close_run(run);
   if (!timed) return;
-  std::printf("stream monitor: job 0x%x quantizer %.1f cycles per K or V item over %u queued items (%u items)\n",
-              job.descriptor.job_id(), static_cast<double>(cycles) / timed, timed, items);
+  std::printf("stream monitor: job 0x%x quantizer %.1f cycles per K or V item, %.3f staging words per cycle, "
+              "over %u queued items (%u items)\n",
+              job.descriptor.job_id(), static_cast<double>(cycles) / timed,
+              static_cast<double>(words) / static_cast<double>(cycles), timed, items);
 }
 
 // KEY SETS
