@@ -119,7 +119,11 @@ as before the drain.
 The rule was checked with a scratch testbench that drives the monitor module
 alone. Posts queued or held before the drain passed, and a fifth post on a
 count of four, a post on a count added during the drain, and a job end first
-offered during the drain each failed.
+offered during the drain each failed. Under the rule, the eleven abort tests
+and window_244 pass in the default build, and abort_quantizing,
+abort_half_landed and abort_landing pass in the build without options. One
+drain of abort_quantizing (default build) took a post on a count raised before
+it, and no other drain took any.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
