@@ -67,9 +67,9 @@ watchdog           a test fails when jobs are pending and no AXI handshake happe
                    200,000 cycles
 counter monitor    bytes read and written on the manager port, and bounds on busy cycles
 stream monitor     a bound module (``dv/tb/cit_stream_monitor.sv``) that passes every accepted
-                   job, DMA read request, quantizer work item and done, landing beat, core post
-                   and the drain vector to C++ through DPI, for the key-set check, the drain
-                   check and the quantizer's throughput
+                   job, DMA read request, quantizer work item and done, landing beat, slot count
+                   add, core post and the drain vector to C++ through DPI, for the key-set
+                   check, the drain check and the quantizer's throughput
 job watchdog       a test may bound the cycles from a job's submission to its record
 output fill        the output tensor is filled with a byte pattern before the job, and after it
                    every byte outside the job's rows must still hold the pattern
@@ -99,6 +99,31 @@ a KV slot hold the same tokens, that the rows fetched are the rows a work item
 marks valid, that the first flag of a query half is on its first served tile
 only, and that no read, work item or post of a tag is issued while its drain
 bit is set.
+
+The drain check follows Microarchitecture, Tile manager. A read or work item
+of a draining tag passes only if it was offered before the drain began,
+because its sender holds it until the handshake. Query block and KV tile
+posts are judged by their slot counts, because the monitor sees the core
+queues' outputs but not their pushes. A hand-over raises its slot's count by
+the number of cores served before it pushes, so the monitor keeps, per slot
+and generation, the count added minus the posts taken. When a tag's drain
+begins it copies these open counts, and every post of that tag taken during
+the drain must be paid from the copy. Posts already queued, held in an output
+register, or pushed by a hand-over whose count was raised before the drain
+therefore pass. A fifth post on a count of four, or a post whose count was
+added after the drain began, fails. A job-end marker carries no count, so it
+passes only if it was offered before the drain. The monitor prints how many
+posts each drain took this way. Events in the cycle the drain bit rises count
+as before the drain.
+
+The rule was checked with a scratch testbench that drives the monitor module
+alone. Posts queued or held before the drain passed, and a fifth post on a
+count of four, a post on a count added during the drain, and a job end first
+offered during the drain each failed. Under the rule, the eleven abort tests
+and window_244 pass in the default build, and abort_quantizing,
+abort_half_landed and abort_landing pass in the build without options. One
+drain of abort_quantizing (default build) took a post on a count raised before
+it, and no other drain took any.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
@@ -778,19 +803,19 @@ shared machine, two at a time:
   with the wrong record status. Each changes the numbering of Verilator's
   temporaries and the model's header, so 44 and 46 C++ files changed and the
   whole model was recompiled.
-* M38 survives ``test-post`` and is waived, the only waiver of the table. It
+* M38 is killed by ``test-post`` in its reset case (141 s for the row). It
   resets ``round_valid_q`` of the scale path to 1, so one scale completion
   with the side fields left in ``round_side_q`` reaches the scale tables a
   reciprocal latency after the reset. Its table write is overwritten before
   any read. When it names chunk 3 of a buffer whose fill has started in
   those first cycles, though, that buffer's row count runs one ahead and the
   last row's scales are read before they are written. No top-level job
-  reaches Post that early, and the Post unit test starts its first fill
-  later, so the fault is reachable but no test covers it. The missing unit
-  test resets Post right after a row group of buffer ``b`` has completed,
-  starts a fill of buffer ``b`` in the first cycle after the reset, and
-  checks every row against the model. It has not been written yet, and the
-  waiver is removed when it lands.
+  reaches Post that early. The reset case of the Post unit test runs an INT8
+  block for 1 to 16 row groups, resets Post 0, 3 or 20 cycles after the last
+  write, offers the next INT8 block 0 to 12 cycles after the reset and checks
+  every row of it against the model (336 cases). Under M38, 141 cases fail
+  with write data mismatches, every one with an odd count of row groups
+  before the reset and the next block offered at most 8 cycles after it.
 * M26 (the quantizer's inverse-RAM read enable widened from V words taken to
   every word) survived ``top:smoke`` in the last rehearsal. Since the V
   middles, the lanes take the inverse entry in the cycle after its read, so
