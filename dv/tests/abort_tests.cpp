@@ -1,7 +1,8 @@
 #include <algorithm>
 #include <array>
-#include <iterator>
 #include <cstdio>
+#include <functional>
+#include <iterator>
 #include <string>
 #include <vector>
 
@@ -13,11 +14,33 @@ namespace {
 
 constexpr uint8_t kOutputFill = 0x5A;
 
-Job& submit_abortable(Harness& h, const Shape& shape, const char* note = "") {
-  Descriptor descriptor = descriptor_of(h, make_tensors(h, shape));
+// JOB SETUP
+// Gaussian tensors and a descriptor, with the output area filled so that any write of an aborted
+// job shows. The edit changes the tensors or the descriptor before the fill.
+using JobEdit = std::function<void(const TensorLayout&, Descriptor&)>;
+
+Descriptor prepare_job(Harness& h, const Shape& shape, const JobEdit& edit = nullptr) {
+  const Tensors tensors = make_tensors(h, shape);
+  Descriptor descriptor = descriptor_of(h, tensors);
+  if (edit) edit(tensors.layout, descriptor);
   h.fill_output(descriptor, kOutputFill);
-  std::printf("  submit %s%s%s\n", describe(shape).c_str(), note[0] ? ", " : "", note);
+  return descriptor;
+}
+
+Job& submit_prepared(Harness& h, const Descriptor& descriptor, const std::string& text) {
+  std::printf("  submit %s\n", text.c_str());
   return h.submit(descriptor);
+}
+
+Job& submit_abortable(Harness& h, const Shape& shape, const char* note = "") {
+  const Descriptor descriptor = prepare_job(h, shape);
+  return submit_prepared(h, descriptor, describe(shape) + (note[0] ? ", " : "") + note);
+}
+
+Job& submit_invalid(Harness& h) {
+  const Descriptor descriptor = prepare_job(h, {1, 128, 64, 128, 128},
+                                            [](const TensorLayout&, Descriptor& d) { d.word[0] |= 3u << 3; });
+  return submit_prepared(h, descriptor, "invalid descriptor (group field 3)");
 }
 
 std::string job_name(const Job& job) {
@@ -72,6 +95,14 @@ void run_next_jobs(Harness& h, std::vector<Job*>& jobs) {
   for (const Shape& shape : shapes) jobs.push_back(&submit_abortable(h, shape, "after the drain"));
   finish_jobs(h, 10'000'000);
   check_quiet(h);
+}
+
+// End of a test: the next jobs, then every job's record and output, the error bits and the counters
+void finish_test(Harness& h, std::vector<Job*>& jobs, uint32_t allowed_errors) {
+  run_next_jobs(h, jobs);
+  check_jobs(h, jobs);
+  expect_clean_errors(h, allowed_errors);
+  h.check_counters();
 }
 
 WindowShape window_shape(std::array<unsigned, 3> grid, std::array<unsigned, 2> tile_log2,
@@ -139,10 +170,7 @@ void test_abort_inflight(Harness& h) {
   if (last.bytes_written) h.fail("output written before the last tile was computed");
   abort_job(h, last);
   finish_jobs(h, 10'000'000);
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
 }
 
 // Several queued jobs aborted before any is reached, one of them invalid; indices outside the
@@ -153,11 +181,7 @@ void test_abort_queue(Harness& h) {
   std::vector<Job*> jobs;
   for (unsigned i = 0; i < 6; ++i) {
     if (i == 4) {
-      Descriptor invalid = descriptor_of(h, make_tensors(h, {1, 128, 64, 128, 128}));
-      invalid.word[0] |= 3u << 3;
-      h.fill_output(invalid, kOutputFill);
-      std::printf("  submit invalid descriptor (group field 3)\n");
-      jobs.push_back(&h.submit(invalid));
+      jobs.push_back(&submit_invalid(h));
     } else {
       jobs.push_back(&submit_abortable(h, {1, 128, 32, 192, 128 + 64 * i}));
     }
@@ -177,10 +201,7 @@ void test_abort_queue(Harness& h) {
   h.abort(3);
   for (unsigned i = 0; i < 5; ++i) jobs.push_back(&submit_abortable(h, {1, 64, 64, 128, 100 + 30 * i}));
   finish_jobs(h, 10'000'000);
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 1u << 2);
-  h.check_counters();
+  finish_test(h, jobs, 1u << 2);
 }
 
 // Aborts written around the cycle a job starts: each job is aborted, the job behind it is not
@@ -203,10 +224,7 @@ void test_abort_start(Harness& h) {
     jobs.push_back(&submit_abortable(h, {1, 64, 32, 128, 128}));
   }
   finish_jobs(h, 10'000'000);
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
 }
 
 // Aborts racing completion: after the last output write of a job, a little later each time
@@ -228,10 +246,7 @@ void test_abort_race(Harness& h) {
   }
   finish_jobs(h, 10'000'000);
   std::printf("  %u of 8 racing aborts took effect\n", aborted);
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
 }
 
 // Abort of a job a fenced job waits on, and abort of a job with a data bus error
@@ -240,28 +255,20 @@ void test_abort_fence(Harness& h) {
   std::vector<Job*> jobs;
   Job& producer = submit_abortable(h, {2, 128, 64, 1024, 256}, "waited on by a fence");
   jobs.push_back(&producer);
-  {
-    Descriptor fenced = descriptor_of(h, make_tensors(h, {1, 128, 64, 256, 256}));
-    fenced.word[0] |= 1;
-    h.fill_output(fenced, kOutputFill);
-    std::printf("  submit fenced job\n");
-    jobs.push_back(&h.submit(fenced));
-  }
-  Job& consumer = *jobs.back();
+  const Descriptor fenced = prepare_job(h, {1, 128, 64, 256, 256}, [](const TensorLayout&, Descriptor& d) { d.word[0] |= 1; });
+  Job& consumer = submit_prepared(h, fenced, "fenced job");
+  jobs.push_back(&consumer);
   h.wait_for([&] { return producer.bytes_written > 0; }, 3'000'000);
   abort_job(h, producer);
   finish_jobs(h, 10'000'000);
   if (consumer.first_data_read_cycle < producer.record_request_cycle) h.fail("fenced job read data before the aborted record");
 
   // SLVERR on one K burst, then the abort of the same job
-  const Shape shape{1, 128, 64, 512, 512};
-  Tensors broken = make_tensors(h, shape);
-  const uint64_t error_address = broken.layout.k + 300 * broken.layout.token_stride;
-  h.axi.errors.push_back({error_address, error_address + 32, true, false, 1});
-  Descriptor descriptor = descriptor_of(h, broken);
-  h.fill_output(descriptor, kOutputFill);
-  std::printf("  submit job with a bus error, to be aborted\n");
-  Job& failing = h.submit(descriptor);
+  const Descriptor broken = prepare_job(h, {1, 128, 64, 512, 512}, [&](const TensorLayout& layout, Descriptor&) {
+    const uint64_t error_address = layout.k + 300 * layout.token_stride;
+    h.axi.errors.push_back({error_address, error_address + 32, true, false, 1});
+  });
+  Job& failing = submit_prepared(h, broken, "job with a bus error, to be aborted");
   failing.expect_bus_error = true;
   jobs.push_back(&failing);
   jobs.push_back(&submit_abortable(h, {1, 64, 64, 200, 200}));
@@ -270,10 +277,7 @@ void test_abort_fence(Harness& h) {
   abort_job(h, failing);
   finish_jobs(h, 10'000'000);
   if (!(h.reg_read(kRegErrStatus) & (1u << 3))) h.fail("ERR_STATUS[3] not set by the bus error");
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 1u << 3);
-  h.check_counters();
+  finish_test(h, jobs, 1u << 3);
 }
 
 // Reset in the middle of an abort drain, then a clean job
@@ -295,10 +299,7 @@ void test_abort_reset(Harness& h) {
   jobs.push_back(&submit_abortable(h, {1, 128, 64, 300, 200}));
   jobs.push_back(&submit_abortable(h, {3, 64, 32, 128, 128}));
   finish_jobs(h, 10'000'000);
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
 }
 
 // Abort of a windowed job once some query halves have their last KV tile, so its KV tiles are
@@ -320,10 +321,7 @@ void test_abort_window(Harness& h) {
   jobs.push_back(&submit_abortable(h, {1, 128, 64, 256, 320}, "after the abort"));
   finish_jobs(h, 20'000'000);
   if (!tag_drained(h)) h.fail("no tag was drained for the abort of a running windowed job");
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
   if (h.stream_monitor.present && h.stream_monitor.checked_jobs == 0) h.fail("no key set was checked");
 }
 
@@ -335,11 +333,7 @@ void test_abort_edges(Harness& h) {
   std::vector<Job*> jobs;
   Job& running = submit_abortable(h, {1, 128, 64, 256, 512}, "ahead of an invalid descriptor");
   jobs.push_back(&running);
-  Descriptor invalid = descriptor_of(h, make_tensors(h, {1, 128, 64, 128, 128}));
-  invalid.word[0] |= 3u << 3;
-  h.fill_output(invalid, kOutputFill);
-  std::printf("  submit invalid descriptor (group field 3)\n");
-  Job& started_invalid = h.submit(invalid);
+  Job& started_invalid = submit_invalid(h);
   jobs.push_back(&started_invalid);
   jobs.push_back(&submit_abortable(h, {1, 64, 32, 128, 128}));
 
@@ -415,14 +409,49 @@ bool quantizing(const Harness& h, const Job& job, uint64_t at) {
   return false;
 }
 
+// SWEEPS
+void start_sweep(Harness& h, unsigned read_latency) {
+  start(h);
+  h.watchdog_idle_cycles = kHangCycles;
+  h.axi.config.read_latency = read_latency;
+}
+
+// Cycles of tiles 1 to 3 in a run of the shape without an abort, from the start of each K item (its
+// last beat landed, or its work taken) to the done of the V item of the same tile
+bool time_tiles(Harness& h, std::vector<Job*>& jobs, const Shape& shape, uint64_t QuantItem::*item_start,
+                const char* line, uint64_t (&window)[4]) {
+  Job& reference = submit_abortable(h, shape, "reference for the sweep");
+  jobs.push_back(&reference);
+  finish_jobs(h, 2'000'000);
+  for (unsigned tile = 1; tile < 4; ++tile) {
+    const long k = find_item(h, reference, kItemK, tile);
+    const long v = find_item(h, reference, kItemV, tile);
+    if (k < 0 || v < 0 || h.stream_monitor.quant_items[v].done_cycle == UINT64_MAX) {
+      h.fail("reference job has no K and V items of tile " + std::to_string(tile));
+      return false;
+    }
+    window[tile] = h.stream_monitor.quant_items[v].done_cycle - h.stream_monitor.quant_items[k].*item_start;
+    std::printf(line, tile, static_cast<unsigned long long>(window[tile]));
+  }
+  return true;
+}
+
+// Target of one step, with a job queued behind it and one after that
+Job& submit_step(Harness& h, std::vector<Job*>& jobs, const Shape& shape, const Shape& behind, const Shape& after,
+                 const char* note) {
+  Job& target = submit_abortable(h, shape, note);
+  jobs.push_back(&target);
+  jobs.push_back(&submit_abortable(h, behind, "queued behind"));
+  jobs.push_back(&submit_abortable(h, after, "after it"));
+  return target;
+}
+
 // Aborts swept over the cycles in which one KV tile of a running job is quantized, from its K
 // item's last landed beat to its V item's done, with a job queued behind it and another after that.
 // The window of each tile comes from a run of the same shape without an abort, so the sweep follows
 // the quantizer's latency wherever it moves.
 void test_abort_quantizing(Harness& h) {
-  start(h);
-  h.watchdog_idle_cycles = kHangCycles;
-  h.axi.config.read_latency = 120;
+  start_sweep(h, 120);
   std::vector<Job*> jobs;
   const Shape targets[] = {{1, 128, 64, 128, 320}, {2, 64, 32, 128, 320}};
   const Shape behind[] = {{1, 128, 64, 128, 128}, {1, 64, 32, 128, 128}, {3, 64, 64, 64, 64}};
@@ -431,30 +460,18 @@ void test_abort_quantizing(Harness& h) {
   unsigned step_count = 0;
 
   for (const Shape& shape : targets) {
-    Job& reference = submit_abortable(h, shape, "reference for the sweep");
-    jobs.push_back(&reference);
-    finish_jobs(h, 2'000'000);
     uint64_t window[4] = {0, 0, 0, 0};
-    for (unsigned tile = 1; tile < 4; ++tile) {
-      const long k = find_item(h, reference, kItemK, tile);
-      const long v = find_item(h, reference, kItemV, tile);
-      if (k < 0 || v < 0 || h.stream_monitor.quant_items[v].done_cycle == UINT64_MAX) {
-        h.fail("reference job has no K and V items of tile " + std::to_string(tile));
-        return;
-      }
-      window[tile] = h.stream_monitor.quant_items[v].done_cycle - h.stream_monitor.quant_items[k].ready_cycle;
-      std::printf("  tile %u: %llu cycles from the K item landed to the V item's done\n", tile,
-                  static_cast<unsigned long long>(window[tile]));
+    if (!time_tiles(h, jobs, shape, &QuantItem::ready_cycle, "  tile %u: %llu cycles from the K item landed to the V item's done\n",
+                    window)) {
+      return;
     }
 
     unsigned held = 0;
     for (unsigned step = 0; step < kSteps; ++step, ++step_count) {
       const unsigned tile = 1 + step % 3;
       const uint64_t offset = window[tile] * step / (kSteps - 1) + h.random() % 32;
-      Job& target = submit_abortable(h, shape, "to be aborted while a KV tile quantizes");
-      jobs.push_back(&target);
-      jobs.push_back(&submit_abortable(h, behind[step_count % 3], "queued behind"));
-      jobs.push_back(&submit_abortable(h, after[step_count % 2], "after it"));
+      Job& target = submit_step(h, jobs, shape, behind[step_count % 3], after[step_count % 2],
+                                "to be aborted while a KV tile quantizes");
       long k = -1;
       auto landed = [&] {
         k = find_item(h, target, kItemK, tile);
@@ -481,10 +498,7 @@ void test_abort_quantizing(Harness& h) {
     std::printf("  %u of %u aborts found an item of the job landed and without its done\n", held, kSteps);
     if (held == 0) h.fail("no abort of " + describe(shape) + " met an item in the quantizer");
   }
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
 }
 
 // Aborts while K or V staging fetches are partly landed, each with a job queued behind whose K and
@@ -494,9 +508,7 @@ void test_abort_quantizing(Harness& h) {
 // takes a slot first is the tile manager's choice, so rounds go on, six to ten of them, until a V
 // item has twice taken a slot that a V item left partly landed.
 void test_abort_half_landed(Harness& h) {
-  start(h);
-  h.watchdog_idle_cycles = kHangCycles;
-  h.axi.config.read_latency = 150;
+  start_sweep(h, 150);
   h.axi.config.read_bytes_per_cycle = 16;
   std::vector<Job*> jobs;
   struct Round {
@@ -516,14 +528,11 @@ void test_abort_half_landed(Harness& h) {
   for (unsigned round = 0; round < std::size(rounds) && (v_after_v < kWanted || round < 6); ++round, ++rounds_run) {
     const Round& r = rounds[round];
     const Shape& shape = targets[round % 3];
-    Tensors tensors = make_tensors(h, shape);
-    const TensorLayout& l = tensors.layout;
-    h.fill_gaussian(l.v, shape.heads, shape.key_length, shape.head_dim, l.token_stride, l.kv_head_stride, 300.0, 40.0);
-    Descriptor descriptor = descriptor_of(h, tensors);
-    h.fill_output(descriptor, kOutputFill);
-    std::printf("  submit %s with large V, to be aborted with a %s item partly landed\n", describe(shape).c_str(),
-                r.kind == kItemV ? "V" : "K");
-    Job& target = h.submit(descriptor);
+    const Descriptor descriptor = prepare_job(h, shape, [&](const TensorLayout& l, Descriptor&) {
+      h.fill_gaussian(l.v, shape.heads, shape.key_length, shape.head_dim, l.token_stride, l.kv_head_stride, 300.0, 40.0);
+    });
+    Job& target = submit_prepared(h, descriptor, describe(shape) + " with large V, to be aborted with a " +
+                                                     (r.kind == kItemV ? "V" : "K") + " item partly landed");
     jobs.push_back(&target);
     Job& next = submit_abortable(h, nexts[round % 4], "queued behind");
     jobs.push_back(&next);
@@ -600,47 +609,30 @@ void test_abort_half_landed(Harness& h) {
   if (v_after_v == 0) h.fail("no V item took a staging slot that a V item of an aborted job left partly landed");
   jobs.push_back(&submit_abortable(h, {1, 64, 32, 128, 128}, "after the last round"));
   finish_jobs(h, 2'000'000);
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
 }
 
 // Aborts swept over a KV tile from its K item's work to its V item's done, landing included, on a
 // longer job, ten steps timed from a run without an abort
 void test_abort_landing(Harness& h) {
-  start(h);
-  h.watchdog_idle_cycles = kHangCycles;
-  h.axi.config.read_latency = 120;
+  start_sweep(h, 120);
   std::vector<Job*> jobs;
   const Shape shape{1, 128, 64, 128, 768};
   const Shape behind[] = {{1, 128, 64, 128, 256}, {1, 64, 32, 192, 192}, {3, 64, 64, 128, 128}};
   const Shape after[] = {{1, 64, 32, 128, 192}, {1, 128, 128, 128, 128}};
   constexpr unsigned kSteps = 10;
 
-  Job& reference = submit_abortable(h, shape, "reference for the sweep");
-  jobs.push_back(&reference);
-  finish_jobs(h, 2'000'000);
   uint64_t window[4] = {0, 0, 0, 0};
-  for (unsigned tile = 1; tile < 4; ++tile) {
-    const long k = find_item(h, reference, kItemK, tile);
-    const long v = find_item(h, reference, kItemV, tile);
-    if (k < 0 || v < 0 || h.stream_monitor.quant_items[v].done_cycle == UINT64_MAX) {
-      h.fail("reference job has no K and V items of tile " + std::to_string(tile));
-      return;
-    }
-    window[tile] = h.stream_monitor.quant_items[v].done_cycle - h.stream_monitor.quant_items[k].accept_cycle;
-    std::printf("  tile %u: K and V items from work to done in %llu cycles\n", tile,
-                static_cast<unsigned long long>(window[tile]));
+  if (!time_tiles(h, jobs, shape, &QuantItem::accept_cycle, "  tile %u: K and V items from work to done in %llu cycles\n",
+                  window)) {
+    return;
   }
 
   for (unsigned step = 0; step < kSteps; ++step) {
     const unsigned tile = 1 + step % 3;
     const uint64_t offset = window[tile] * step / (kSteps - 1);
-    Job& target = submit_abortable(h, shape, "to be aborted while a KV tile lands or quantizes");
-    jobs.push_back(&target);
-    jobs.push_back(&submit_abortable(h, behind[step % 3], "queued behind"));
-    jobs.push_back(&submit_abortable(h, after[step % 2], "after it"));
+    Job& target = submit_step(h, jobs, shape, behind[step % 3], after[step % 2],
+                              "to be aborted while a KV tile lands or quantizes");
     long k = -1;
     if (!h.wait_for([&] { return (k = find_item(h, target, kItemK, tile)) >= 0 || target.done; }, 2'000'000) || k < 0) {
       h.fail("the K item of tile " + std::to_string(tile) + " never reached the quantizer");
@@ -658,10 +650,7 @@ void test_abort_landing(Harness& h) {
                 v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
     finish_jobs(h, 2'000'000);
   }
-  run_next_jobs(h, jobs);
-  check_jobs(h, jobs);
-  expect_clean_errors(h, 0);
-  h.check_counters();
+  finish_test(h, jobs, 0);
 }
 
 }  // namespace
