@@ -119,171 +119,174 @@ Tests
 Each test is one simulation with a fixed seed (``+seed``, default 1), random
 initial state (``+verilator+rand+reset+2``) and stalls on every channel.
 
-================= ======================================================== ============================================
-test              stimulus                                                 cover points
-================= ======================================================== ============================================
-smoke             ID, BUILD, STATUS, ZERO_THRESHOLD, unmapped offsets,     register reset values, strobes, W1C, enable,
-                  byte strobes, two jobs held back by CTRL.enable, W1C of  irq, counters
-                  IRQ_STATUS
-shapes_d128       eight d = 128 jobs in one ring, g = 32, 64 and 128, Lq   partial query blocks, masked last tiles, one
-                  and Lk from 64 to 1,000, 1 to 3 heads                    to several passes
-shapes_d64        six d = 64 jobs in a ring of four entries, odd head      odd last head pair, 64 heads, token stride
-                  counts, 64 heads, padded token stride                    above 2d, ring wrap
-lengths           Lq and Lk independent from 64 to 4,096                   64 tiles per block, 32 blocks per unit
-corners           all-equal and all-zero groups, zero rows, BF16           scale 0, equal codes, subnormal inputs, max
-                  subnormals, a row max that jumps in the last tile, d =   jump, r per head half
-                  64 heads whose maxima move differently (g = 32, 64, 128)
-cross_inf         a job with Inf and values of 1e30 in its last K and V    non-finite flag and ERR_STATUS[4], no stale
-                  tile, then cross-attention with Lk = 226 whose memory    staging data, no fetch past the tensor end
-                  past key 226 holds Inf
-overflow          as cross_inf with values near the FP32 maximum, so       scores and PV terms at infinity, NaN row
-                  scores overflow                                          maximum
-multipass         Lk = 226 and 130 with Lq of 640 to 1,536                 blocks ending every 3 to 4 tiles across
-                                                                           passes
-reorder_d64       d = 64 jobs with latency jitter of 400 cycles and a      responses of the two requests of a d = 64
-                  bandwidth cap of 8 bytes per cycle                       tile out of order
-errors            twelve invalid descriptors (one per rule) between valid  status invalid, ring continues, status bus
-                  jobs, then SLVERR on one K burst                         error, ring continues
-threshold         ZERO_THRESHOLD 0, 2^-6, 2^-9 and 2^-11 between jobs      detector off and on
-random_jobs       ten jobs with random d, g, heads, lengths up to 400,     softmax scale field, fences, bandwidth caps,
-                  padded strides, softmax scales and fences, and random    no read interleaving
-                  memory latency, caps and stalls per job
-fence             a fenced job whose Q is the output of the job before it  fence ordering
-ring_halt         SLVERR on a descriptor fetch, restart, SLVERR on a       halt, RING_HEAD, FAILED_RECORD and its per-
-                  record write, restart                                    tag entry, FAILED_JOB_ID, resume
-record_errors     two jobs in flight whose completion writes both fail,    one failed-record entry per job tag, none
-                  then restart                                             lost, resume after the halt
-record_burst      six invalid descriptors behind one doorbell at a write   several records waiting for their write
-                  latency of 400 cycles, then a valid job                  responses at once
-reset             reset with reads in flight, a read from the first cycle  outputs low in reset, first access, register
-                  after reset, a write from the first cycle after a second reset, clean job after reset
-                  reset, then two jobs
-generator         heads 0 and 1 of the d = 64 video-like error-bound       RTL bit-exact on the error-bound inputs
-                  inputs (1,536 tokens, g = 32)
-window_tiles      windowed jobs of (1,8,8), (2,4,8), (4,4,4), (8,8,1) and  tile shape families, windows of 1 and 8 tiles,
-                  (64,1,1) tiles, windows of 1 to 8 tiles, group shapes    partial tiles, key sets
-window_244        window (2,4,4) of (4,4,4) tiles on a grid of 2x4x5       Sliding and Edge tiles, clamping, model's
-                  tiles, group from the model's best member                best member
-window_edges      partial tiles in every dimension, grids smaller than     center-shift clamping, N < w, (1,1,64)
-                  the window, two heads                                    tiles
-window_d64        d = 64 with three heads, g = 32, 64 and 128              odd last head pair in windowed mode
-window_mixed      windowed and dense jobs with fences in a ring of eight,  mode changes between jobs, fences, stalls
-                  latency, jitter, bandwidth caps and stalls
-window_whole      a window of (8,8,8) over 32 tiles of (4,4,4), one more   residency and eviction with every tile in
-                  than the KV slots, under a job watchdog                  use; ``CIT_WHOLE_GRID=1`` runs 32x32x32
-int8_output       INT8 rows at d = 64 (odd heads) and 128, every group     codes, scales and zero padding, zero rows,
-                  size, all-zero rows, one large lane, partial blocks, a   large values, bytes between rows untouched
-                  padded token stride, BF16 jobs between them
-int8_window       windowed jobs with INT8 output beside a windowed BF16    INT8 rows of packed tile rows
-                  job
-abort_inflight    abort with reads and writes in flight under latency and  drain with traffic, abort in the last tile,
-                  stalls, then abort once every query half has its last    next jobs bit-exact
-                  tile and nothing is left to fetch
-abort_queue       three queued jobs (one invalid) aborted before any is    status 3 without data, ignored indices, the
-                  fetched, an index past the tail and one already          pending bit cleared by the record
-                  recorded, then those indices reused
-abort_start       aborts written from 0 to 9 cycles after a job's fetch    abort at the start of a job
-                  and after its arrival at the tile manager
-abort_race        aborts written 0 to 70 cycles after a job's last output  abort racing completion, either record
-                  write                                                    status
-abort_fence       abort of a job a fenced job waits on, abort of a job     fence behind an aborted record, status 3
-                  with a data bus error                                    over bus error
-abort_reset       reset in the middle of an abort drain, then clean jobs   reset during a drain
-abort_window      abort of a windowed job of (4,4,4) tiles on an 8x8x16    drain with shared KV tiles resident, next
-                  grid once two query halves have their last tile, then a  windowed and dense jobs bit-exact
-                  windowed and a dense job
-rotation_outliers one lane at 2^100 beside lanes of 1.0 in a Q row and in  rotation of huge lanes, truncated alignment,
-                  a K row of the other head, at d = 128 and in a d = 64    heads of a pair rotated apart
-                  pair, g = 32 and 128, and a lane at 1,000 in four Q rows
-vmid_skew         V lanes at 64 and -300 with a small spread, d = 64 and   middles of skewed groups, u and c in PV
-                  128, every group size, partial last tiles
-vmid_partial      key length 100 at g = 32, 64 and 128 with Inf past the   key groups of 32 and 4 valid keys, invalid
-                  last key, and (default build) a windowed job of (1,8,8)  keys coded 0, edge tiles
-                  tiles with 48 valid tokens each
-rotation_d64_odd  d = 64 with 3 and 5 heads, g = 32, 64 and 128, outlier   masked half of the last pair, g = 64 and
-                  lanes in the lone head, Inf in the head past the count   128 alike at d = 64
-nonfinite_flags   Inf in a Q lane, NaN in a K lane, -Inf in a V element,   non-finite bit per record, rotation
-                  rows of 3.0e38 whose rotation overflows at d = 64 and    overflow, ERR_STATUS[4], the 2^120 rule
-                  128, a V group at -3.4e38 beside zeros, a clean job
-rotation_zero     Q, K and V all zero, then an all-zero KV tile with 64    rows without a non-zero lane, scale 0 with
-                  zero Q rows at d = 64, g = 32 and 128                    middle 0
-options_invalid   (minimal build) windowed and INT8-output descriptors     status invalid, no data moved
-                  between valid jobs
-registers         reset value of every register, writes to RO fields and   register access rules, ``irq`` level
-                  unmapped offsets, byte strobes, unlisted bits, address
-                  bits [1:0], RING_SIZE and RING_TAIL reductions, a ring
-                  of size 0, ``irq`` against each ``IRQ_ENABLE`` bit, W1C
-                  with strobes
-ring_control      ring and completion bases above 4 GB, ``CTRL.enable``    fetch stop, ignored writes, head and tail
-                  cleared with descriptors queued, RING_SIZE written while reset by RING_SIZE
-                  busy and while the ring is not empty, a restart while
-                  running, RING_SIZE written while idle, a ring of four
-                  that wraps
-bus_errors        SLVERR and DECERR on output writes, DECERR on a Q read   write errors give status 2,
-                  and on one beat of a V burst, DECERR on the second beat  ``STATUS.draining``, halt, FAILED_RECORD
-                  of a descriptor fetch with ``CTRL.enable`` cleared       with status 2
-                  during the drain, DECERR on the record write of a job
-                  with a K read error
-bus_exokay        EXOKAY on a Q read, an output write, a descriptor fetch  EXOKAY counted as an error
-                  and a record write
-descriptor_fields invalid Q and V bases, Q head stride, lengths of 32,769  every descriptor rule, ignored bits and
-                  and 65,536, 127 heads, token strides of 0 and 2d + 32,   fields, scale field used as given
-                  windowed base and stride rules, then valid jobs with
-                  every unlisted bit and the dense window fields set,
-                  softmax scales of 8.0 and 2^-7, and a windowed job whose
-                  length fields read 65,536
-scale_corners     softmax scales of -0, 2^-149, the largest subnormal,     negative, subnormal and non-finite
-                  -0.04, -4.0, +inf and NaN, then 2^-126 and 4.0, at       scales invalid, the smallest normal
-                  d = 64 and 128                                           scale used as given
-reset_writes      reset with output writes and records in flight, a write  reset under write traffic, first access
-                  in the first cycle after it, a one-cycle reset with a
-                  read waiting, then two jobs
-address_wrap      Q and O of a second head, then K rows within one head,   tensors ending at 2^40 - 1, addresses of a
-                  ending right below the top of the 40-bit address space.  second head
-                  Its tensors used to cross 2^40 and wrap to address 0,
-                  which now makes the descriptor invalid (address_range)
-address_range     Q, K, V and O in turn at d = 64 (3 heads) and d = 128,   last byte at 2^40 - 1 bit-exact, status 1
-                  each ending at 2^40 - 1 alone, then one step past it by  with ``ERR_STATUS[2]`` and
-                  its base, by its head stride alone and by one more       ``IRQ_STATUS[2]``, no data moved, next job
-                  token alone, followed by a valid job. A windowed O of    bit-exact, T * H * W as the windowed length
-                  T * H * W tokens ending at 2^40 - 1 and 256 bytes past
-                  it, with length fields that disagree, and the two
-                  tensors that address_wrap used to wrap
-abort_edges       abort of an invalid descriptor after its start, two      status 1 kept, tail excluded, pending bit
-                  aborts of one queued job, an abort of the tail index,    cleared
-                  then eight jobs that wrap the ring
-abort_quantizing  six aborts per shape (d = 128 and d = 64, Lk = 320),     abort of an item landed, being read or in
-                  swept from the landing of the K item of tile 1, 2 or 3   the corner turn, items of later tags behind
-                  to the done of its V item as timed in a run without an   it, hang caught by a 50,000-cycle watchdog,
-                  abort, each with a job queued behind and one after it    next jobs bit-exact
-                  (both builds)
-abort_half_landed aborts with a K or V staging fetch landed from one beat  landing count and V lane maxima of a
-                  to all but one, once the job queued behind has its Q     staging slot granted again after a drain,
-                  items, read data at 16 bytes per cycle and held at the   next jobs bit-exact
-                  memory over most aborts, V of the aborted jobs with
-                  sigma 300, for 6 to 10 rounds until a V item has twice
-                  taken a slot that an aborted V item left partly landed
-                  (both builds)
-abort_landing     ten aborts of a d = 128 job with Lk = 768, swept from    abort while a staging fetch lands and while
-                  the work of the K item of tile 1, 2 or 3 to the done of  its items are read, next jobs bit-exact
-                  its V item as timed in a run without an abort, each with
-                  a job queued behind and one after it (both builds)
-long_query        Lq = 32,768 against Lk = 100                             256 query blocks
-long_key          Lk = 32,768 against one query block                      512 tiles in one block
-perf              d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1
-                  stalls
-perf_window       16x32x32 grid, (4,4,4) tiles, window (2,4,4), d = 128,   target 2: utilization, ``PERF_RD`` against
-                  8 heads, 200-cycle memory, group from the model's best   the minimum and the compulsory bytes, and
-                  member                                                   the quantizer's cycles per KV tile
-================= ======================================================== ============================================
+==================== ======================================================== ============================================
+test                 stimulus                                                 cover points
+==================== ======================================================== ============================================
+smoke                ID, BUILD, STATUS, ZERO_THRESHOLD, unmapped offsets,     register reset values, strobes, W1C, enable,
+                     byte strobes, two jobs held back by CTRL.enable, W1C of  irq, counters
+                     IRQ_STATUS
+shapes_d128          eight d = 128 jobs in one ring, g = 32, 64 and 128, Lq   partial query blocks, masked last tiles, one
+                     and Lk from 64 to 1,000, 1 to 3 heads                    to several passes
+shapes_d64           six d = 64 jobs in a ring of four entries, odd head      odd last head pair, 64 heads, token stride
+                     counts, 64 heads, padded token stride                    above 2d, ring wrap
+lengths              Lq and Lk independent from 64 to 4,096                   64 tiles per block, 32 blocks per unit
+corners              all-equal and all-zero groups, zero rows, BF16           scale 0, equal codes, subnormal inputs, max
+                     subnormals, a row max that jumps in the last tile, d =   jump, r per head half
+                     64 heads whose maxima move differently (g = 32, 64, 128)
+cross_inf            a job with Inf and values of 1e30 in its last K and V    non-finite flag and ERR_STATUS[4], no stale
+                     tile, then cross-attention with Lk = 226 whose memory    staging data, no fetch past the tensor end
+                     past key 226 holds Inf
+overflow             as cross_inf with values near the FP32 maximum, so       scores and PV terms at infinity, NaN row
+                     scores overflow                                          maximum
+multipass            Lk = 226 and 130 with Lq of 640 to 1,536                 blocks ending every 3 to 4 tiles across
+                                                                              passes
+reorder_d64          d = 64 jobs with latency jitter of 400 cycles and a      responses of the two requests of a d = 64
+                     bandwidth cap of 8 bytes per cycle                       tile out of order
+errors               twelve invalid descriptors (one per rule) between valid  status invalid, ring continues, status bus
+                     jobs, then SLVERR on one K burst                         error, ring continues
+threshold            ZERO_THRESHOLD 0, 2^-6, 2^-9 and 2^-11 between jobs      detector off and on
+random_jobs          ten jobs with random d, g, heads, lengths up to 400,     softmax scale field, fences, bandwidth caps,
+                     padded strides, softmax scales and fences, and random    no read interleaving
+                     memory latency, caps and stalls per job
+fence                a fenced job whose Q is the output of the job before it  fence ordering
+ring_halt            SLVERR on a descriptor fetch, restart, SLVERR on a       halt, RING_HEAD, FAILED_RECORD and its per-
+                     record write, restart                                    tag entry, FAILED_JOB_ID, resume
+record_errors        two jobs in flight whose completion writes both fail,    one failed-record entry per job tag, none
+                     then restart                                             lost, resume after the halt
+record_burst         six invalid descriptors behind one doorbell at a write   several records waiting for their write
+                     latency of 400 cycles, then a valid job                  responses at once
+reset                reset with reads in flight, a read from the first cycle  outputs low in reset, first access, register
+                     after reset, a write from the first cycle after a second reset, clean job after reset
+                     reset, then two jobs
+generator            heads 0 and 1 of the d = 64 video-like error-bound       RTL bit-exact on the error-bound inputs
+                     inputs (1,536 tokens, g = 32)
+window_tiles         windowed jobs of (1,8,8), (2,4,8), (4,4,4), (8,8,1) and  tile shape families, windows of 1 and 8 tiles,
+                     (64,1,1) tiles, windows of 1 to 8 tiles, group shapes    partial tiles, key sets
+window_244           window (2,4,4) of (4,4,4) tiles on a grid of 2x4x5       Sliding and Edge tiles, clamping, model's
+                     tiles, group from the model's best member                best member
+window_edges         partial tiles in every dimension, grids smaller than     center-shift clamping, N < w, (1,1,64)
+                     the window, two heads                                    tiles
+window_d64           d = 64 with three heads, g = 32, 64 and 128              odd last head pair in windowed mode
+window_mixed         windowed and dense jobs with fences in a ring of eight,  mode changes between jobs, fences, stalls
+                     latency, jitter, bandwidth caps and stalls
+window_whole         a window of (8,8,8) over 32 tiles of (4,4,4), one more   residency and eviction with every tile in
+                     than the KV slots, under a job watchdog                  use; ``CIT_WHOLE_GRID=1`` runs 32x32x32
+int8_output          INT8 rows at d = 64 (odd heads) and 128, every group     codes, scales and zero padding, zero rows,
+                     size, all-zero rows, one large lane, partial blocks, a   large values, bytes between rows untouched
+                     padded token stride, BF16 jobs between them
+int8_window          windowed jobs with INT8 output beside a windowed BF16    INT8 rows of packed tile rows
+                     job
+abort_inflight       abort with reads and writes in flight under latency and  drain with traffic, abort in the last tile,
+                     stalls, then abort once every query half has its last    next jobs bit-exact
+                     tile and nothing is left to fetch
+abort_queue          three queued jobs (one invalid) aborted before any is    status 3 without data, ignored indices, the
+                     fetched, an index past the tail and one already          pending bit cleared by the record
+                     recorded, then those indices reused
+abort_start          aborts written from 0 to 9 cycles after a job's fetch    abort at the start of a job
+                     and after its arrival at the tile manager
+abort_race           aborts written 0 to 70 cycles after a job's last output  abort racing completion, either record
+                     write                                                    status
+abort_fence          abort of a job a fenced job waits on, abort of a job     fence behind an aborted record, status 3
+                     with a data bus error                                    over bus error
+abort_reset          reset in the middle of an abort drain, then clean jobs   reset during a drain
+abort_window         abort of a windowed job of (4,4,4) tiles on an 8x8x16    drain with shared KV tiles resident, next
+                     grid once two query halves have their last tile, then a  windowed and dense jobs bit-exact
+                     windowed and a dense job
+rotation_outliers    one lane at 2^100 beside lanes of 1.0 in a Q row and in  rotation of huge lanes, truncated alignment,
+                     a K row of the other head, at d = 128 and in a d = 64    heads of a pair rotated apart
+                     pair, g = 32 and 128, and a lane at 1,000 in four Q rows
+vmid_skew            V lanes at 64 and -300 with a small spread, d = 64 and   middles of skewed groups, u and c in PV
+                     128, every group size, partial last tiles
+vmid_partial         key length 100 at g = 32, 64 and 128 with Inf past the   key groups of 32 and 4 valid keys, invalid
+                     last key, and (default build) a windowed job of (1,8,8)  keys coded 0, edge tiles
+                     tiles with 48 valid tokens each
+rotation_d64_odd     d = 64 with 3 and 5 heads, g = 32, 64 and 128, outlier   masked half of the last pair, g = 64 and
+                     lanes in the lone head, Inf in the head past the count   128 alike at d = 64
+nonfinite_flags      Inf in a Q lane, NaN in a K lane, -Inf in a V element,   non-finite bit per record, rotation
+                     rows of 3.0e38 whose rotation overflows at d = 64 and    overflow, ERR_STATUS[4], the 2^120 rule
+                     128, a V group at -3.4e38 beside zeros, a clean job
+rotation_zero        Q, K and V all zero, then an all-zero KV tile with 64    rows without a non-zero lane, scale 0 with
+                     zero Q rows at d = 64, g = 32 and 128                    middle 0
+options_invalid      (minimal build) windowed and INT8-output descriptors     status invalid, no data moved
+                     between valid jobs
+registers            reset value of every register, writes to RO fields and   register access rules, ``irq`` level
+                     unmapped offsets, byte strobes, unlisted bits, address
+                     bits [1:0], RING_SIZE and RING_TAIL reductions, a ring
+                     of size 0, ``irq`` against each ``IRQ_ENABLE`` bit, W1C
+                     with strobes
+ring_control         ring and completion bases above 4 GB, ``CTRL.enable``    fetch stop, ignored writes, head and tail
+                     cleared with descriptors queued, RING_SIZE written while reset by RING_SIZE
+                     busy and while the ring is not empty, a restart while
+                     running, RING_SIZE written while idle, a ring of four
+                     that wraps
+bus_errors           SLVERR and DECERR on output writes, DECERR on a Q read   write errors give status 2,
+                     and on one beat of a V burst, DECERR on the second beat  ``STATUS.draining``, halt, FAILED_RECORD
+                     of a descriptor fetch with ``CTRL.enable`` cleared       with status 2
+                     during the drain, DECERR on the record write of a job
+                     with a K read error
+bus_exokay           EXOKAY on a Q read, an output write, a descriptor fetch  EXOKAY counted as an error
+                     and a record write
+descriptor_fields    invalid Q and V bases, Q head stride, lengths of 32,769  every descriptor rule, ignored bits and
+                     and 65,536, 127 heads, token strides of 0 and 2d + 32,   fields, scale field used as given
+                     windowed base and stride rules, then valid jobs with
+                     every unlisted bit and the dense window fields set,
+                     softmax scales of 8.0 and 2^-7, and a windowed job whose
+                     length fields read 65,536
+scale_corners        softmax scales of -0, 2^-149, the largest subnormal,     negative, subnormal and non-finite
+                     -0.04, -4.0, +inf and NaN, then 2^-126 and 4.0, at       scales invalid, the smallest normal
+                     d = 64 and 128                                           scale used as given
+reset_writes         reset with output writes and records in flight, a write  reset under write traffic, first access
+                     in the first cycle after it, a one-cycle reset with a
+                     read waiting, then two jobs
+address_wrap         Q and O of a second head, then K rows within one head,   tensors ending at 2^40 - 1, addresses of a
+                     ending right below the top of the 40-bit address space.  second head
+                     Its tensors used to cross 2^40 and wrap to address 0,
+                     which now makes the descriptor invalid (address_range)
+address_range        Q, K, V and O in turn at d = 64 (3 heads) and d = 128,   last byte at 2^40 - 1 bit-exact, status 1
+                     each ending at 2^40 - 1 alone, then one step past it by  with ``ERR_STATUS[2]`` and
+                     its base, by its head stride alone and by one more       ``IRQ_STATUS[2]``, no data moved, next job
+                     token alone, followed by a valid job. A windowed O of    bit-exact, T * H * W as the windowed length
+                     T * H * W tokens ending at 2^40 - 1 and 256 bytes past
+                     it, with length fields that disagree, and the two
+                     tensors that address_wrap used to wrap
+abort_edges          abort of an invalid descriptor after its start, two      status 1 kept, tail excluded, pending bit
+                     aborts of one queued job, an abort of the tail index,    cleared
+                     then eight jobs that wrap the ring
+abort_quantizing     six aborts of a d = 128 job with Lk = 320, swept from    abort of an item landed, being read or in
+                     the landing of the K item of tile 1, 2 or 3 to the done  the corner turn, items of later tags behind
+                     of its V item as timed in a run without an abort, each   it, hang caught by a 50,000-cycle watchdog,
+                     with a job queued behind and one after it (both builds)  next jobs bit-exact
+abort_quantizing_d64 the same sweep on a job of two heads with d = 64 and     as abort_quantizing
+                     Lk = 320 (both builds)
+abort_half_landed    aborts with a K or V staging fetch landed from one beat  landing count and V lane maxima of a
+                     to all but one, once the job queued behind has its Q     staging slot granted again after a drain,
+                     items, read data at 16 bytes per cycle and held at the   next jobs bit-exact
+                     memory over most aborts, V of the aborted jobs with
+                     sigma 300, for 6 to 10 rounds until a V item has twice
+                     taken a slot that an aborted V item left partly landed
+                     (both builds)
+abort_landing        ten aborts of a d = 128 job with Lk = 320, swept from    abort while a staging fetch lands and while
+                     the work of the K item of tile 1, 2 or 3 to the done of  its items are read, next jobs bit-exact
+                     its V item as timed in a run without an abort, each with
+                     the jobs behind and after it of abort_quantizing (both
+                     builds)
+long_query           Lq = 32,768 against Lk = 100                             256 query blocks
+long_key             Lk = 32,768 against one query block                      512 tiles in one block
+perf                 d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1
+                     stalls
+perf_window          16x32x32 grid, (4,4,4) tiles, window (2,4,4), d = 128,   target 2: utilization, ``PERF_RD`` against
+                     8 heads, 200-cycle memory, group from the model's best   the minimum and the compulsory bytes, and
+                     member                                                   the quantizer's cycles per KV tile
+==================== ======================================================== ============================================
 
 ``make test-top`` builds the model self-test, the softfloat comparison and the
 simulation, and runs every test above except ``long_query``, ``long_key``,
 ``perf`` and ``perf_window``, which ``make perf`` runs outside CI, and
 ``options_invalid``. ``make test-top-minimal`` runs smoke, shapes_d64,
 corners, errors, threshold, multipass, options_invalid, registers,
-descriptor_fields, address_range and the six rotation and V middle tests
-(rotation_outliers to rotation_zero) on the build with every option removed,
+descriptor_fields, address_range, the four abort tests marked "both builds"
+and the six rotation and V middle tests (rotation_outliers to
+rotation_zero) on the build with every option removed,
 where the model has no zero detector and address_range and vmid_partial leave
 out their windowed jobs.
 

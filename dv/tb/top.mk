@@ -33,7 +33,7 @@ TOP_DENSE_TESTS := smoke shapes_d128 shapes_d64 corners cross_inf overflow multi
 TOP_FEATURE_TESTS := window_tiles window_244 window_edges window_d64 window_mixed window_whole \
 	int8_output int8_window \
 	abort_inflight abort_queue abort_start abort_race abort_fence abort_reset abort_window abort_edges \
-	abort_quantizing abort_half_landed abort_landing \
+	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing \
 	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 TOP_CI_TESTS ?= $(TOP_DENSE_TESTS) $(TOP_FEATURE_TESTS)
 
@@ -97,7 +97,7 @@ $(PERF_SIM): $(TOP_DEPS)
 TOP_MINIMAL_SIM := $(TOP_BUILD)/obj_minimal/Vcit_top
 TOP_MINIMAL_FLISTS ?= -f $(TOP_ROOT)/rtl/cit_minimal.f -f $(TOP_ROOT)/rtl/checkers.f $(TOP_MONITOR)
 TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options_invalid registers descriptor_fields address_range \
-	abort_quantizing abort_half_landed abort_landing \
+	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing \
 	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 
 $(TOP_MINIMAL_SIM): $(TOP_DEPS)
@@ -134,7 +134,7 @@ $(GENERATOR_CASE): $(TOP_DV_DIR)/scripts/error_bound.py $(TOP_VENV)/.installed
 # the tests of TOP_RUN_FIRST ahead of the others, so that no long test is left running alone at the
 # end. Results are printed in list order, each with its wall-clock seconds.
 TOP_JOBS ?= 4
-TOP_RUN_FIRST ?= abort_landing abort_quantizing abort_half_landed window_edges window_whole abort_window window_mixed int8_window window_244 \
+TOP_RUN_FIRST ?= abort_landing abort_quantizing abort_quantizing_d64 abort_half_landed window_edges window_whole abort_window window_mixed int8_window window_244 \
 	window_tiles window_d64 lengths random_jobs
 
 define top_run

@@ -446,60 +446,61 @@ Job& submit_step(Harness& h, std::vector<Job*>& jobs, const Shape& shape, const 
   return target;
 }
 
+// Jobs queued behind and after the target of a sweep step, taken in turn
+const Shape kBehind[] = {{1, 128, 64, 128, 128}, {1, 64, 32, 128, 128}, {3, 64, 64, 64, 64}};
+const Shape kAfter[] = {{1, 64, 32, 64, 128}, {1, 128, 128, 64, 64}};
+
 // Aborts swept over the cycles in which one KV tile of a running job is quantized, from its K
 // item's last landed beat to its V item's done, with a job queued behind it and another after that.
 // The window of each tile comes from a run of the same shape without an abort, so the sweep follows
-// the quantizer's latency wherever it moves.
-void test_abort_quantizing(Harness& h) {
+// the quantizer's latency wherever it moves. Each target shape is a test of its own, so that the
+// two sweeps run side by side.
+void sweep_quantizing(Harness& h, const Shape& shape) {
   start_sweep(h, 120);
   std::vector<Job*> jobs;
-  const Shape targets[] = {{1, 128, 64, 128, 320}, {2, 64, 32, 128, 320}};
-  const Shape behind[] = {{1, 128, 64, 128, 128}, {1, 64, 32, 128, 128}, {3, 64, 64, 64, 64}};
-  const Shape after[] = {{1, 64, 32, 64, 128}, {1, 128, 128, 64, 64}};
   constexpr unsigned kSteps = 6;
-  unsigned step_count = 0;
 
-  for (const Shape& shape : targets) {
-    uint64_t window[4] = {0, 0, 0, 0};
-    if (!time_tiles(h, jobs, shape, &QuantItem::ready_cycle, "  tile %u: %llu cycles from the K item landed to the V item's done\n",
-                    window)) {
-      return;
-    }
+  uint64_t window[4] = {0, 0, 0, 0};
+  const char* line = "  tile %u: %llu cycles from the K item landed to the V item's done\n";
+  if (!time_tiles(h, jobs, shape, &QuantItem::ready_cycle, line, window)) return;
 
-    unsigned held = 0;
-    for (unsigned step = 0; step < kSteps; ++step, ++step_count) {
-      const unsigned tile = 1 + step % 3;
-      const uint64_t offset = window[tile] * step / (kSteps - 1) + h.random() % 32;
-      Job& target = submit_step(h, jobs, shape, behind[step_count % 3], after[step_count % 2],
-                                "to be aborted while a KV tile quantizes");
-      long k = -1;
-      auto landed = [&] {
-        k = find_item(h, target, kItemK, tile);
-        return (k >= 0 && h.stream_monitor.quant_items[k].ready_cycle != UINT64_MAX) || target.done;
-      };
-      if (!h.wait_for(landed, 2'000'000) || target.done) {
-        h.fail("the K item of tile " + std::to_string(tile) + " never landed before the job ended");
-        finish_jobs(h, 2'000'000);
-        continue;
-      }
-      const uint64_t anchor = h.stream_monitor.quant_items[k].ready_cycle;
-      h.wait_for([&] { return h.cycle() >= anchor + offset; }, offset + 1);
-      abort_job(h, target);
-
-      // State once the abort has its write response
-      const uint64_t now = h.cycle();
-      const long v = find_item(h, target, kItemV, tile);
-      std::printf("  tile %u, %llu cycles after its K item landed: K %s, V %s\n", tile,
-                  static_cast<unsigned long long>(now - anchor), item_state(h.stream_monitor.quant_items[k], now).c_str(),
-                  v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
-      held += quantizing(h, target, now);
+  unsigned held = 0;
+  for (unsigned step = 0; step < kSteps; ++step) {
+    const unsigned tile = 1 + step % 3;
+    const uint64_t offset = window[tile] * step / (kSteps - 1) + h.random() % 32;
+    Job& target = submit_step(h, jobs, shape, kBehind[step % 3], kAfter[step % 2],
+                              "to be aborted while a KV tile quantizes");
+    long k = -1;
+    auto landed = [&] {
+      k = find_item(h, target, kItemK, tile);
+      return (k >= 0 && h.stream_monitor.quant_items[k].ready_cycle != UINT64_MAX) || target.done;
+    };
+    if (!h.wait_for(landed, 2'000'000) || target.done) {
+      h.fail("the K item of tile " + std::to_string(tile) + " never landed before the job ended");
       finish_jobs(h, 2'000'000);
+      continue;
     }
-    std::printf("  %u of %u aborts found an item of the job landed and without its done\n", held, kSteps);
-    if (held == 0) h.fail("no abort of " + describe(shape) + " met an item in the quantizer");
+    const uint64_t anchor = h.stream_monitor.quant_items[k].ready_cycle;
+    h.wait_for([&] { return h.cycle() >= anchor + offset; }, offset + 1);
+    abort_job(h, target);
+
+    // State once the abort has its write response
+    const uint64_t now = h.cycle();
+    const long v = find_item(h, target, kItemV, tile);
+    std::printf("  tile %u, %llu cycles after its K item landed: K %s, V %s\n", tile,
+                static_cast<unsigned long long>(now - anchor), item_state(h.stream_monitor.quant_items[k], now).c_str(),
+                v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
+    held += quantizing(h, target, now);
+    finish_jobs(h, 2'000'000);
   }
+  std::printf("  %u of %u aborts found an item of the job landed and without its done\n", held, kSteps);
+  if (held == 0) h.fail("no abort of " + describe(shape) + " met an item in the quantizer");
   finish_test(h, jobs, 0);
 }
+
+void test_abort_quantizing(Harness& h) { sweep_quantizing(h, {1, 128, 64, 128, 320}); }
+
+void test_abort_quantizing_d64(Harness& h) { sweep_quantizing(h, {2, 64, 32, 128, 320}); }
 
 // Aborts while K or V staging fetches are partly landed, each with a job queued behind whose K and
 // V items take the staging slots once the drain has released them. Read data is held at the memory
@@ -612,26 +613,23 @@ void test_abort_half_landed(Harness& h) {
   finish_test(h, jobs, 0);
 }
 
-// Aborts swept over a KV tile from its K item's work to its V item's done, landing included, on a
-// longer job, ten steps timed from a run without an abort
+// Aborts swept over a KV tile from its K item's work to its V item's done, landing included, ten
+// steps timed from a run without an abort. The job has five KV tiles, so the swept tiles 1 to 3 are
+// never its last.
 void test_abort_landing(Harness& h) {
   start_sweep(h, 120);
   std::vector<Job*> jobs;
-  const Shape shape{1, 128, 64, 128, 768};
-  const Shape behind[] = {{1, 128, 64, 128, 256}, {1, 64, 32, 192, 192}, {3, 64, 64, 128, 128}};
-  const Shape after[] = {{1, 64, 32, 128, 192}, {1, 128, 128, 128, 128}};
+  const Shape shape{1, 128, 64, 128, 320};
   constexpr unsigned kSteps = 10;
 
   uint64_t window[4] = {0, 0, 0, 0};
-  if (!time_tiles(h, jobs, shape, &QuantItem::accept_cycle, "  tile %u: K and V items from work to done in %llu cycles\n",
-                  window)) {
-    return;
-  }
+  const char* line = "  tile %u: K and V items from work to done in %llu cycles\n";
+  if (!time_tiles(h, jobs, shape, &QuantItem::accept_cycle, line, window)) return;
 
   for (unsigned step = 0; step < kSteps; ++step) {
     const unsigned tile = 1 + step % 3;
     const uint64_t offset = window[tile] * step / (kSteps - 1);
-    Job& target = submit_step(h, jobs, shape, behind[step % 3], after[step % 2],
+    Job& target = submit_step(h, jobs, shape, kBehind[step % 3], kAfter[step % 2],
                               "to be aborted while a KV tile lands or quantizes");
     long k = -1;
     if (!h.wait_for([&] { return (k = find_item(h, target, kItemK, tile)) >= 0 || target.done; }, 2'000'000) || k < 0) {
@@ -665,6 +663,7 @@ void add_abort_tests(TestMap& tests) {
   tests["abort_window"] = test_abort_window;
   tests["abort_edges"] = test_abort_edges;
   tests["abort_quantizing"] = test_abort_quantizing;
+  tests["abort_quantizing_d64"] = test_abort_quantizing_d64;
   tests["abort_half_landed"] = test_abort_half_landed;
   tests["abort_landing"] = test_abort_landing;
 }
