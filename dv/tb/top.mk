@@ -52,19 +52,21 @@ GENERATOR_CASE := $(TOP_BUILD)/generator_case.bin
 TOP_TESTS += test-top test-top-minimal
 
 # $(1) object folder, $(2) file lists, $(3) build defines, $(4) further options and sources, $(5) gcc
-# optimization of the model's evaluation code (-O1 if empty). gcc compiles TOP_BUILD_JOBS files at a
-# time. gcc takes far longer on the block's evaluation code at -O2 than at -O1, so only the long
-# measurement runs use -O2. The constructors run once and are compiled at -O0.
+# optimization of the model's evaluation code (-O1 if empty), $(6) compile jobs (TOP_BUILD_JOBS if
+# empty). The minimal build has its own TOP_MINIMAL_BUILD_JOBS, so that CI can give it cores of its
+# own beside the build with coverage. gcc takes far longer on the block's evaluation code at -O2 than
+# at -O1, so only the long measurement runs use -O2. The constructors run once and are compiled at -O0.
 # Every split file is compiled on its own (no output groups), so the mutant script can reuse the test
 # build and recompile only the files that a fault changes. It reads TOP_VERILATOR_FLAGS and
 # TOP_COVERAGE_FLAGS from here.
 TOP_BUILD_JOBS ?= 4
+TOP_MINIMAL_BUILD_JOBS ?= $(TOP_BUILD_JOBS)
 TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique -Wno-fatal -O2 \
 	--output-groups 0
 
 define top_verilate
 	mkdir -p $(1)
-	verilator $(TOP_VERILATOR_FLAGS) --build -j $(TOP_BUILD_JOBS) \
+	verilator $(TOP_VERILATOR_FLAGS) --build -j $(or $(6),$(TOP_BUILD_JOBS)) \
 	  -MAKEFLAGS OPT_FAST=$(or $(5),-O1) -MAKEFLAGS OPT_GLOBAL=$(or $(5),-O1) -MAKEFLAGS OPT_SLOW=-O0 \
 	  -CFLAGS "-std=c++17 -I$(TOP_DV_DIR)/model -I$(TOP_DV_DIR)/tb $(3)" \
 	  --top-module cit_top $(2) -Mdir $(1) $(TOP_CXX) $(4) \
@@ -101,7 +103,7 @@ TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options
 	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 
 $(TOP_MINIMAL_SIM): $(TOP_DEPS)
-	$(call top_verilate,$(TOP_BUILD)/obj_minimal,$(TOP_MINIMAL_FLISTS),-DCIT_HAS_STA=0 -DCIT_HAS_SKIP=0 -DCIT_HAS_INT8OUT=0)
+	$(call top_verilate,$(TOP_BUILD)/obj_minimal,$(TOP_MINIMAL_FLISTS),-DCIT_HAS_STA=0 -DCIT_HAS_SKIP=0 -DCIT_HAS_INT8OUT=0,,,$(TOP_MINIMAL_BUILD_JOBS))
 
 top-sim: $(TOP_SIM)
 
@@ -131,29 +133,36 @@ $(GENERATOR_CASE): $(TOP_DV_DIR)/scripts/error_bound.py $(TOP_VENV)/.installed
 	$(TOP_PYTHON) $(TOP_DV_DIR)/scripts/error_bound.py --write-case $@
 
 # $(1) simulation, $(2) tests, $(3) log folder, $(4) further environment. TOP_JOBS tests run at a time,
-# the tests of TOP_RUN_FIRST ahead of the others, so that no long test is left running alone at the
-# end. Results are printed in list order, each with its wall-clock seconds.
+# the tests of TOP_RUN_FIRST ahead of the others, longest first by their processor time, so that no
+# long test is left running alone at the end. Results are printed in list order, each with its
+# wall-clock seconds and its processor seconds (user and system, the test's scripts included), which
+# a loaded machine distorts less.
 TOP_JOBS ?= 4
-TOP_RUN_FIRST ?= abort_landing abort_quantizing abort_quantizing_d64 abort_half_landed window_edges window_whole abort_window window_mixed int8_window window_244 \
-	window_tiles window_d64 lengths random_jobs
+TOP_RUN_FIRST ?= window_edges window_244 window_whole window_mixed lengths abort_landing random_jobs window_tiles \
+	abort_half_landed window_d64 int8_window generator address_range shapes_d64 shapes_d128 abort_quantizing \
+	abort_quantizing_d64 record_errors abort_race abort_window abort_inflight rotation_d64_odd
 
 define top_run
-	@mkdir -p $(3) && cd $(3) && rm -f *.rc *.seconds && \
+	@mkdir -p $(3) && cd $(3) && rm -f *.rc *.times && \
 	printf '%s\n' $(foreach test,$(TOP_RUN_FIRST),$(filter $(test),$(2))) $(filter-out $(TOP_RUN_FIRST),$(2)) | \
-	xargs -P $(TOP_JOBS) -I{} sh -c \
-	  'start=$$(date +%s); CIT_GENERATOR_CASE=$(GENERATOR_CASE) CIT_PYTHON=$(TOP_PYTHON) \
+	xargs -P $(TOP_JOBS) -I{} bash -c \
+	  'TIMEFORMAT="%R %U %S"; { time CIT_GENERATOR_CASE=$(GENERATOR_CASE) CIT_PYTHON=$(TOP_PYTHON) \
 	    CIT_SCRIPTS=$(TOP_DV_DIR)/scripts $(4) \
-	    $(1) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 > {}.log 2>&1; echo $$? > {}.rc; \
-	    echo $$(( $$(date +%s) - start )) > {}.seconds'; \
-	status=0; \
+	    $(1) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 > {}.log 2>&1; } 2> {}.times; echo $$? > {}.rc'; \
+	status=0; cpu_total=0; \
 	for test in $(2); do \
 	  rc=$$(cat $$test.rc 2>/dev/null || echo 1); \
-	  seconds=$$(cat $$test.seconds 2>/dev/null || echo "?"); \
-	  grep -E "PASSED|FAILED" $$test.log | tail -1 | sed "s/^/  /; s/$$/ ($$seconds s)/"; \
+	  read wall user system < $$test.times 2>/dev/null || wall=; \
+	  if [ -n "$$wall" ]; then \
+	    cpu=$$(echo "$$user $$system" | awk '{printf "%.0f", $$1 + $$2}'); cpu_total=$$((cpu_total + cpu)); \
+	    times="$$(echo $$wall | awk '{printf "%.0f", $$1}') s, $$cpu s of CPU"; \
+	  else times="no time"; fi; \
+	  grep -E "PASSED|FAILED" $$test.log | tail -1 | sed "s/^/  /; s/$$/ ($$times)/"; \
 	  if [ $$rc -ne 0 ] && echo " $(TOP_KNOWN_FAILING) " | grep -q " $$test "; then \
 	    echo "  $$test: KNOWN ISSUE, failed (README, Known issues), log $(3)/$$test.log"; \
 	  elif [ $$rc -ne 0 ]; then echo "  $$test failed, log $(3)/$$test.log"; status=1; fi; \
-	done; exit $$status
+	done; \
+	echo "  $(words $(2)) tests, $$cpu_total s of CPU"; exit $$status
 endef
 
 test-top: test-model $(TOP_SIM) $(GENERATOR_CASE)
