@@ -192,7 +192,7 @@ def run_unit(row, copy, timeout):
         return "does not build"
     try:
         with open(os.path.join(copy, "mutant.log"), "w") as log:
-            status = subprocess.run(["make", test, f"BUILD={copy}/build"], cwd=copy, stdout=log,
+            status = subprocess.run(["make"] + test.split() + [f"BUILD={copy}/build"], cwd=copy, stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return "TIMED OUT"
@@ -366,7 +366,19 @@ def run(args):
     base_obj = None
     if any(row[6].startswith("top:") for row in selected):
         base_obj = build_base(work, args.jobs, args.base_obj)
-    to_run = [row for row in selected if row[6] != WAIVED]
+    # Rows start longest first by their last recorded time, so that no long row starts near the end.
+    # A row without a recorded time for its test starts first.
+    recorded = {}
+    if os.path.exists(RESULTS):
+        with open(RESULTS) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if not line.startswith("#") and len(fields) == 5 and fields[4].isdigit():
+                    recorded[fields[0]] = (fields[2], int(fields[4]))
+    def expected_seconds(row):
+        test, seconds = recorded.get(row[0], ("", 0))
+        return seconds if test == row[6] else float("inf")
+    to_run = sorted((row for row in selected if row[6] != WAIVED), key=expected_seconds, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), to_run))
     results += [(row[0], row[1], WAIVED, WAIVED, 0) for row in selected if row[6] == WAIVED]
