@@ -219,15 +219,24 @@ def verilate(rtl_root, mdir):
     return subprocess.run(command, cwd=rtl_root, capture_output=True, text=True)
 
 
-def compile_model(mdir, jobs, log):
-    return subprocess.run(["make", "-C", mdir, "-f", "Vcit_top.mk", f"-j{jobs}", "OPT_FAST=-O1",
+def compile_model(mdir, jobs, log, fast="-O1"):
+    return subprocess.run(["make", "-C", mdir, "-f", "Vcit_top.mk", f"-j{jobs}", f"OPT_FAST={fast}",
                            "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"], stdout=log,
                           stderr=subprocess.STDOUT).returncode
 
 
+# The top makefile holds only the options and the testbench's C++ files, never anything of the RTL.
+# It names the source folders relative to the object folder, so the copy made in a mutant's folder
+# always differs, and copying it would recompile the Verilator runtime files of every row.
+SYNC_SKIP = ("Vcit_top.mk",)
+
+
 def sync_changed(source, destination):
     changed = 0
+    header_changed = False
     for name in os.listdir(source):
+        if name in SYNC_SKIP:
+            continue
         new_path = os.path.join(source, name)
         old_path = os.path.join(destination, name)
         with open(new_path, "rb") as handle:
@@ -238,7 +247,8 @@ def sync_changed(source, destination):
                     continue
         shutil.copyfile(new_path, old_path)
         changed += name.endswith(".cpp")
-    return changed
+        header_changed |= name.endswith(".h")
+    return changed, header_changed
 
 
 def build_base(work, jobs, base_obj=""):
@@ -269,9 +279,14 @@ def run_top(row, copy, base_obj, timeout):
         log.write(result.stdout + result.stderr)
         if result.returncode != 0:
             return "does not build"
-        log.write(f"{sync_changed(os.path.join(copy, 'gen'), obj)} C++ files changed\n")
+        changed, header_changed = sync_changed(os.path.join(copy, "gen"), obj)
+        # A fault that changes the model's header recompiles every split file. The evaluation code
+        # is then compiled at -O0, in about a third of the processor time of -O1, because every
+        # such row so far fails its test within 9,000 cycles, where the slower model costs little.
+        fast = "-O0" if header_changed else "-O1"
+        log.write(f"{changed} C++ files changed, evaluation code at {fast}\n")
         log.flush()
-        if compile_model(obj, 2, log) != 0:
+        if compile_model(obj, 2, log, fast) != 0:
             return "does not build"
     shutil.rmtree(os.path.join(copy, "gen"))
     verdict = run_top_test(os.path.join(obj, "Vcit_top"), test.split(":", 1)[1], copy, timeout)
