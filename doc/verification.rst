@@ -864,81 +864,119 @@ CI step times
 -------------
 
 ``.ci/run`` runs every check in one ``make -j 8`` on the CI machine (8 cores,
-24 GB), so that no step waits for another that has cores to spare. The goals
-are listed longest chain first: the top-level build with coverage, its tests,
-the mutants, then the minimal build, lint, elaboration, the unit tests,
-coverage, the proofs and the error bound. Make stops at the first failure,
-and ``.ci/run`` prints the time of the whole pass.
+24 GB), so that no step waits for another that has cores to spare. Make stops
+at the first failure, and ``.ci/run`` prints the time of the whole pass.
 
-The last rehearsal ran the steps one after another and took 2,379 seconds
-(40 minutes) with the package installation:
+What waits for what
+~~~~~~~~~~~~~~~~~~~
 
-================================= ========== ================================================
-step                              time (s)   change since
-================================= ========== ================================================
-``make -j 2 lint``                50         runs beside the top-level build
-``make -j 2 elab``                191        runs beside the top-level build
-``make -j 4 test coverage``       1,092      the window tests and the longest dense tests
-                                             start first, so that window_edges (about 5
-                                             minutes) no longer runs alone at the end
-``make -j 4 formal``              140        runs beside the tests
-``make mutants``                  832        reuses the top-level test build instead of
-                                             building its own (about 3 minutes of 8 cores),
-                                             starts as soon as that build is done, and checks
-                                             that a unit row builds on its module alone (2 s
-                                             instead of 30 per row), with 8 new rows
-``make error-bound``              about 105  runs beside the tests
-================================= ========== ================================================
+The make graph has three long chains and a set of short independent steps:
 
-We have not timed the new ``.ci/run`` on the CI machine. The estimate below
-adds up the processor time of the steps and divides it over 8 cores:
+* the top-level build with coverage (Verilator on one core, then 130 split
+  files), then the 53 top-level tests six at a time, then the coverage merge.
+  The tests also wait for the Python venv and the generator case, which finish
+  well before the build.
+* the same build, then the 43 mutant rows that are not waived, six at a time.
+  Only the top-level rows use the build, but the script starts after it.
+* the minimal build, then its 20 tests six at a time.
+* lint, elaboration, the unit tests and their coverage builds, the proofs and
+  the error bound, each a few minutes at most (the longest proof,
+  ``formal-sas_buffers``, about 210 seconds).
 
-* the rehearsal's steps, at the number of processes each kept busy: about
-  12,200 CPU seconds (lint 100, elaboration 380, tests and coverage about
-  6,100, proofs 560, mutants about 5,000, error bound 70).
-* less the mutants' own top-level build (about 1,200) and the whole-block
-  build check of the 11 unit rows (about 300).
-* plus the split files compiled one by one in the two top-level builds (a
-  guess of about 250, not measured against the grouped build) and the 8 new
-  rows (about 2,100 of user time in the runs below, of which 1,400 for the
-  two top-level rows, which recompile the whole model).
+The first chain is the critical one. Its length on an idle machine is about
+750 seconds: about 250 for the build on 5 cores (60 seconds of Verilator on
+one core, 680 seconds of compilation), about 450 for window_edges, the
+longest test (546,000 cycles with its key-set script), and the merge. The
+pass as a whole is longer, because the three chains and the short steps need
+more processor time than 8 cores give in 750 seconds. It is therefore bound
+by processor time, and the changes below reduce that time first.
 
-That gives about 13,000 CPU seconds, or 1,630 seconds on 8 cores if they
-never idle. At 85% to 90% use, the pass takes about 1,800 to 1,900 seconds,
-at the half hour or up to 2 minutes over it. The two longest chains are
-shorter: the build with coverage followed by window_edges and the coverage
-merge (about 800 seconds), and the same build followed by the mutant rows
-six at a time (about 1,100 seconds). The pass is therefore bound by processor time, and a
-new test or mutant row adds about its own time divided by eight.
+Measured figures
+~~~~~~~~~~~~~~~~
 
-These parts were measured on the shared machine at a load average of 20 to
-55 with its memory nearly full, where the wall-clock times are several times
-those of CI:
+Wall-clock times on the shared machine are several times those of CI, so we
+compare processor time (user plus system) wherever we have it. Cycle counts
+do not depend on the load at all. ``make test-top`` and ``make
+test-top-minimal`` now print each test's wall-clock and processor seconds
+and the processor total of the list.
 
-================================================ ============ ============ ==========
-run                                              wall (s)     user (s)     system (s)
-================================================ ============ ============ ==========
-``make lint-default``                            37           36           1
-``make elab-default`` (3.5 GB peak)              2,015        193          77
-top-level build with coverage, split files one   4,515        713          411
-by one, 2 compile jobs
-``make test-stmu test-post`` from a clean build  1,155        224          11
-six unit mutant rows, two at a time              3,021        737          430
-(M31, M32, M35 to M38)
-two top-level mutant rows, M33 and M34, two at   2,768        1,395        249
-a time, on the reused test build
-``make elab-minimal`` (2.7 GB peak)              1,388        140          53
-build check of one unit row (module alone)       1 to 7
-================================================ ============ ============ ==========
+==================== ========== ==========================================================
+value                kind       figure
+==================== ========== ==========================================================
+2,793 s              wall       last CI rehearsal (``.ci/run`` on the shared machine)
+16,801 s             CPU        the same run (16,357 s user, 444 s system)
+743 s                CPU        top-level build with coverage, 2 compile jobs (Verilator
+                                61 s)
+2,253 s              wall       the same build at a load average of about 27
+6,753,207            cycles     the 52 top-level tests of the build with coverage
+1,908,428            cycles     the 19 tests of the minimal build
+1,127 to 1,297       cycles per abort_queue, abort_fence, abort_edges and abort_half_landed
+                     CPU second on the build with coverage
+95 s                 CPU        ``make test-kvq KVQ_LATENCIES=4`` from a clean build
+30 s                 CPU        ``make test-pquant`` from a clean build
+174 s                CPU        ``make test-stmu`` from a clean build
+25 s                 CPU        the Verilator runtime files, which every top-level mutant
+                                row recompiled
+17 s and 5.7 s       CPU        one 1.7 MB split file at -O1 and at -O0
+==================== ========== ==========================================================
 
-The system time is mostly memory reclaim on the shared machine. The user
-times agree with the rehearsal where they can be compared (an elaboration
-takes about 190 seconds of one core in both).
+In the rehearsal, eight top-level mutant rows (M04, M16, M19, M21, M25, M27,
+M28 and M30) ran smoke to its 200,000-cycle watchdog, because the fault hangs
+the block, and took 600 to 750 seconds each. Three rows (M02, M33 and M34)
+change the model's header and recompiled all 130 files, and M33 and M34 took
+about 1,000 seconds each. Both started last, since the rows ran in table
+order. The three long abort tests took 191,000 to 315,000 cycles in each build.
 
-The peak memory of one elaboration is 3.5 GB. Lint and elaboration finish in
-the first 200 seconds, before the mutants start, so the two elaborations,
-the eight compiles of the top-level build, six tests and six mutant rows
-do not all run at once.
+Changes
+~~~~~~~
+
+* abort_quantizing is split into one test per target shape
+  (abort_quantizing and abort_quantizing_d64), so the two sweeps run side by
+  side. abort_landing sweeps a job of five KV tiles instead of twelve, with
+  the smaller jobs behind and after it of abort_quantizing. The sweeps still
+  cover the K and V items of tiles 1 to 3, and every test of both lists is
+  kept.
+* The tests start longest first by their processor time, window_edges first.
+* The two top-level builds compile on cores of their own in CI, 5 for the
+  build with coverage and 3 for the minimal build.
+* Mutant rows start longest first by their last recorded time.
+* Eleven rows that ran smoke now run their unit's test, which kills each of
+  them: M08 with ``test-stmu``, M16 and M22 with ``test-pquant``, and M19,
+  M21, M24 to M28 and M30 with ``test-kvq`` at the shipped read latency alone
+  (``KVQ_LATENCIES=4``). M39, M40 and M42 to M44 also run ``test-kvq`` at that
+  latency alone, which builds one model instead of three. M26, which survived
+  smoke in the rehearsal, is killed by the checker of ``test-kvq``.
+* A top-level row keeps the top makefile of the test build. The copy made in
+  the row's folder names the source folders by another relative path, so it
+  always differed and made every row recompile the Verilator runtime.
+* A row whose fault changes the model's header compiles its evaluation code at
+  -O0. Its test fails within 9,000 cycles, where the slower model costs little.
+
+Estimate
+~~~~~~~~
+
+We have not run the new ``.ci/run``. The estimate takes the rehearsal's
+16,800 CPU seconds and removes what the changes save, row by row:
+
+================ =================================================================
+CPU saved (s)    change
+================ =================================================================
+about 1,580      eleven top-level rows to unit tests (about 2,640 before, 1,060
+                 after)
+about 800        M39, M40 and M42 to M44 on one kvq model instead of three
+about 225        runtime not recompiled in the nine remaining top-level rows
+about 1,050      -O0 evaluation code in M02, M33 and M34
+about 125        shorter abort_landing in both builds (not yet measured)
+================ =================================================================
+
+That leaves about 13,000 CPU seconds, or 1,630 seconds on 8 cores if they
+never idle. If the last CI run (2,404 seconds on an idle machine) used the
+rehearsal's processor time, it kept its cores about 87% busy, with M33 and M34
+running nearly alone at the end. With the longest rows and tests started
+first we expect 87% to 90%, so the pass should take about 1,800 to 1,900
+seconds, about half an hour. The critical chain (about 750 seconds) is not
+the limit. A new test or mutant row adds about its own processor time divided
+by eight.
 
 Open questions on the specification
 -----------------------------------
