@@ -281,9 +281,15 @@ def run_top(row, copy, base_obj, timeout):
             return "does not build"
         changed, header_changed = sync_changed(os.path.join(copy, "gen"), obj)
         # A fault that changes the model's header recompiles every split file. The evaluation code
-        # is then compiled at -O0, in about a third of the processor time of -O1, because every
-        # such row so far fails its test within 9,000 cycles, where the slower model costs little.
+        # is then compiled at -O0, in about a third of the processor time of -O1, because the rows
+        # of this kind (M02, M33, M34) fail smoke at its first jobs, where the slower model costs
+        # little. A row of this kind that hangs would need far longer to reach the watchdog.
         fast = "-O0" if header_changed else "-O1"
+        if header_changed:
+            # gcc refuses a precompiled header made at another optimization level, so it is remade
+            pch = os.path.join(obj, "Vcit_top__pch.h.fast.gch")
+            if os.path.exists(pch):
+                os.remove(pch)
         log.write(f"{changed} C++ files changed, evaluation code at {fast}\n")
         log.flush()
         if compile_model(obj, 2, log, fast) != 0:
