@@ -935,7 +935,8 @@ Changes
   side. abort_landing sweeps a job of five KV tiles instead of twelve, with
   the smaller jobs behind and after it of abort_quantizing. The sweeps still
   cover the K and V items of tiles 1 to 3, and every test of both lists is
-  kept.
+  kept. The split and shortened tests have not been run yet, so neither their
+  cycles nor their verdicts on M33 and M34 are known.
 * The tests start longest first by their processor time, window_edges first.
 * The two top-level builds compile on cores of their own in CI, 5 for the
   build with coverage and 3 for the minimal build.
@@ -950,7 +951,10 @@ Changes
   the row's folder names the source folders by another relative path, so it
   always differed and made every row recompile the Verilator runtime.
 * A row whose fault changes the model's header compiles its evaluation code at
-  -O0. Its test fails within 9,000 cycles, where the slower model costs little.
+  -O0. Such rows fail smoke at its first jobs, where the slower model costs
+  little. This and the kept top makefile have not yet run on a top-level
+  row. The eleven re-pointed rows and M39 to M44 were run with the new script
+  and every one was killed.
 
 Estimate
 ~~~~~~~~
