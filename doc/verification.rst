@@ -953,8 +953,8 @@ Changes
 * A row whose fault changes the model's header compiles its evaluation code at
   -O0. Such rows fail smoke at its first jobs, where the slower model costs
   little. This and the kept top makefile have not yet run on a top-level
-  row. The eleven re-pointed rows, M39, M40 and M42 to M44 were run with the new script
-  and every one was killed.
+  row. The eleven re-pointed rows, M39, M40 and M42 to M44 were run with the
+  new script and every one was killed.
 
 Estimate
 ~~~~~~~~
