@@ -192,7 +192,7 @@ def run_unit(row, copy, timeout):
         return "does not build"
     try:
         with open(os.path.join(copy, "mutant.log"), "w") as log:
-            status = subprocess.run(["make", test, f"BUILD={copy}/build"], cwd=copy, stdout=log,
+            status = subprocess.run(["make"] + test.split() + [f"BUILD={copy}/build"], cwd=copy, stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return "TIMED OUT"
@@ -219,15 +219,24 @@ def verilate(rtl_root, mdir):
     return subprocess.run(command, cwd=rtl_root, capture_output=True, text=True)
 
 
-def compile_model(mdir, jobs, log):
-    return subprocess.run(["make", "-C", mdir, "-f", "Vcit_top.mk", f"-j{jobs}", "OPT_FAST=-O1",
+def compile_model(mdir, jobs, log, fast="-O1"):
+    return subprocess.run(["make", "-C", mdir, "-f", "Vcit_top.mk", f"-j{jobs}", f"OPT_FAST={fast}",
                            "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"], stdout=log,
                           stderr=subprocess.STDOUT).returncode
 
 
+# The top makefile holds only the options and the testbench's C++ files, never anything of the RTL.
+# It names the source folders relative to the object folder, so the copy made in a mutant's folder
+# always differs, and copying it would recompile the Verilator runtime files of every row.
+SYNC_SKIP = ("Vcit_top.mk",)
+
+
 def sync_changed(source, destination):
     changed = 0
+    header_changed = False
     for name in os.listdir(source):
+        if name in SYNC_SKIP:
+            continue
         new_path = os.path.join(source, name)
         old_path = os.path.join(destination, name)
         with open(new_path, "rb") as handle:
@@ -238,7 +247,8 @@ def sync_changed(source, destination):
                     continue
         shutil.copyfile(new_path, old_path)
         changed += name.endswith(".cpp")
-    return changed
+        header_changed |= name.endswith(".h")
+    return changed, header_changed
 
 
 def build_base(work, jobs, base_obj=""):
@@ -269,9 +279,20 @@ def run_top(row, copy, base_obj, timeout):
         log.write(result.stdout + result.stderr)
         if result.returncode != 0:
             return "does not build"
-        log.write(f"{sync_changed(os.path.join(copy, 'gen'), obj)} C++ files changed\n")
+        changed, header_changed = sync_changed(os.path.join(copy, "gen"), obj)
+        # A fault that changes the model's header recompiles every split file. The evaluation code
+        # is then compiled at -O0, in about a third of the processor time of -O1, because the rows
+        # of this kind (M02, M33, M34) fail smoke at its first jobs, where the slower model costs
+        # little. A row of this kind that hangs would need far longer to reach the watchdog.
+        fast = "-O0" if header_changed else "-O1"
+        if header_changed:
+            # gcc refuses a precompiled header made at another optimization level, so it is remade
+            pch = os.path.join(obj, "Vcit_top__pch.h.fast.gch")
+            if os.path.exists(pch):
+                os.remove(pch)
+        log.write(f"{changed} C++ files changed, evaluation code at {fast}\n")
         log.flush()
-        if compile_model(obj, 2, log) != 0:
+        if compile_model(obj, 2, log, fast) != 0:
             return "does not build"
     shutil.rmtree(os.path.join(copy, "gen"))
     verdict = run_top_test(os.path.join(obj, "Vcit_top"), test.split(":", 1)[1], copy, timeout)
@@ -366,7 +387,19 @@ def run(args):
     base_obj = None
     if any(row[6].startswith("top:") for row in selected):
         base_obj = build_base(work, args.jobs, args.base_obj)
-    to_run = [row for row in selected if row[6] != WAIVED]
+    # Rows start longest first by their last recorded time, so that no long row starts near the end.
+    # A row without a recorded time for its test starts first.
+    recorded = {}
+    if os.path.exists(RESULTS):
+        with open(RESULTS) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if not line.startswith("#") and len(fields) == 5 and fields[4].isdigit():
+                    recorded[fields[0]] = (fields[2], int(fields[4]))
+    def expected_seconds(row):
+        test, seconds = recorded.get(row[0], ("", 0))
+        return seconds if test == row[6] else float("inf")
+    to_run = sorted((row for row in selected if row[6] != WAIVED), key=expected_seconds, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), to_run))
     results += [(row[0], row[1], WAIVED, WAIVED, 0) for row in selected if row[6] == WAIVED]
