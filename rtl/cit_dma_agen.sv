@@ -251,7 +251,15 @@ module cit_dma_agen
       {1'b0, piece_offset} == open_end_q && merged_beats <= beat_count_t'(MAX_BURST_BEATS);
   assign open_emit = open_valid_q && (open_close_q || (piece_valid && !can_merge));
   assign agen_rd_burst_valid = rd_agen_step && open_emit;
-  assign agen_rd_burst = open_q;
+
+  // The read engine looks up the drain flag of the burst's tag before the burst is valid, and
+  // the burst register is not reset, so its tag reads as 0 while no burst is open.
+  always_comb begin
+    agen_rd_burst = open_q;
+    if (!open_valid_q) begin
+      agen_rd_burst.tag = '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -233,7 +233,7 @@ module cit_dma_wr
   assign m_axi_awaddr = aw_head.addr;
   assign m_axi_awlen  = 8'(aw_head.len);
   assign m_axi_wdata  = w_head.data;
-  assign m_axi_wlast  = w_head.last;
+  assign m_axi_wlast  = m_axi_wvalid && w_head.last;
   assign wr_beat      = m_axi_wvalid && m_axi_wready;
 
   // WRITE TRACKERS

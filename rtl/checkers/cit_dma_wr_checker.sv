@@ -287,6 +287,10 @@ module cit_dma_wr_checker
       m_axi_wlast == (w_beat_q == 8'(w_len_q[w_len_read_q])))
   else $error("wlast differs from the length of the burst taken in its turn");
 
+  a_w_last_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_wvalid |-> !m_axi_wlast)
+  else $error("wlast asserted without wvalid");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
