@@ -1445,10 +1445,10 @@ fields are checked only while their valid is high.
 Results
 ~~~~~~~
 
-We ran the checks below on the default build. ``gate-test`` was run for
-``cit_dma`` only, started while its layout was still running. No whole unit
-has passed layout yet (Layout, Results). ``cit_cmd`` was added for
-``gate-reset`` because it drives the AXI4-Lite outputs and ``irq``.
+We ran the checks below on the default build, on the RTL with the reset
+fixes of ``cit_dma`` described below. ``cit_cmd`` is in the list because it
+drives the AXI4-Lite outputs and ``irq``. No whole unit has passed layout
+yet (Layout, Results).
 
 .. list-table::
    :header-rows: 1
@@ -1458,53 +1458,69 @@ has passed layout yet (Layout, Results). ``cit_cmd`` was added for
      - ``make gate-test UNIT=...`` (smoke)
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
-     - 31,051
-     - pass, bit-exact, 12,337 cycles in 60.5 s
-     - fail, ``m_axi_wlast`` is X from the fifth cycle of reset on, and
-       ``m_axi_arvalid`` from the fifth cycle after reset
+     - 31,091
+     - pass, bit-exact, 12,337 cycles in 60.5 s, on the netlist of 31,051
+       cells from before the reset fixes, not run again since
+     - pass, every control output known through reset and the 64 cycles
+       after it
    * - ``cit_cmd``
-     - 70,348
-     - not run
-     - fail, ``m_axi_wlast`` is X from the fifth cycle of reset on
+     - 71,467
+     - not run yet
+     - pass, every control output known through reset and the 64 cycles
+       after it
+
+``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
+5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
+in 6 minutes just before. ``make gate-reset UNIT=cit_cmd`` took 22 minutes
+32 seconds and at most 5.9 GB, of which synthesis of the unit was 8 minutes.
+Most of the rest is Yosys writing the RTL part of ``cit_top`` (about 80 MB of
+Verilog) and Icarus compiling it. The 82 simulated cycles take about two
+minutes.
 
 The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took 48
 minutes and 1.1 GB at a load average near 20 (``TOP_BUILD_JOBS=2``), and the
 harness ran at 204 cycles per second.
 
-Both reset runs finished. For ``cit_dma`` Yosys wrote the rest of
-``cit_top`` as 76 MB of Verilog in about 9 minutes, Icarus took about 15
-minutes to compile it with the netlist, and the 82 simulated cycles took a
-few minutes more. The whole target took 29.5 minutes and at most 5.1 GB. For
-``cit_cmd`` it took 63 minutes and at most 5.5 GB, synthesis of the unit
-included. The earlier runs that did not finish had been stopped when the
-machine ran short of memory.
+Reset fixes
+~~~~~~~~~~~
 
-The reset check fails on two outputs of ``cit_dma``.
+The reset check first failed on two outputs of ``cit_dma``.
 
-* ``m_axi_wlast`` is the ``last`` field of the head entry of the W queue in
-  ``cit_dma_wr``. Queue entries are data and are not reset, so the output is
-  X from reset until the first W beat is queued, while ``m_axi_wvalid`` is
-  0. The run with ``cit_cmd`` at gate level, where ``cit_dma`` is RTL, fails
-  in the same way, so the X comes from the RTL and not from synthesis. The
-  protocol ignores WLAST while WVALID is low, but the check requires every
-  control output to be known. The field would need a reset, or the output a
-  gate with the valid.
-* ``m_axi_arvalid`` goes X in the netlist only. In the first cycle after
-  reset the AR queue of ``cit_dma_rd`` is not yet ready, because its
-  ``push_ready`` is a flop that is low in reset. ``rd_agen_step`` then
-  reduces to ``cmd_unit_drain[agen_rd_burst.tag]``, and the tag is the
-  unreset register of a burst that is not valid, so the step is X. An RTL
-  ``if`` treats the X as false. In the netlist it reaches the valid flags of
-  ``cit_dma_agen`` (``mul_valid_q``, ``sum_valid_q``, ``elem_valid_q``,
-  ``split_phase_q``) and the tag counters of ``cit_dma_rd``, and from there
-  ``m_axi_arvalid`` and ``dma_cmd_rd_idle``. Every drain bit is 0 at that
-  point, so in silicon the step is 0, and the X is the pessimism of the
-  gates around an unknown select. Qualifying the term with
-  ``agen_rd_burst_valid``, as ``burst_skip`` already is, would keep the
-  step known.
+* ``m_axi_wlast`` was the ``last`` field of the head entry of the W queue in
+  ``cit_dma_wr``. Queue entries are data and are not reset, so the output
+  was X from reset until the first W beat was queued, with either unit at
+  gate level. The output is now ANDed with ``m_axi_wvalid``. This costs
+  one gate and no flop, and the unit has no rule that its AXI4 outputs come
+  straight from flops (``m_axi_wvalid`` is already decoded from the queue
+  count). The checker of ``cit_dma_wr`` asserts that WLAST is low while
+  WVALID is low.
+* ``m_axi_arvalid`` went X in the netlist only. ``rd_agen_step`` contains
+  the term ``cmd_unit_drain[agen_rd_burst.tag]``, and the tag came from the
+  burst register of ``cit_dma_agen``, which is not reset. In the first cycle
+  after reset the AR queue is not yet ready, so the step reduced to that
+  term and was X. The gates around the unknown select carried the X into
+  the valid flags of the address generator and from there to
+  ``m_axi_arvalid``. The term cannot be qualified with
+  ``agen_rd_burst_valid``, because that valid is formed from the step and
+  the qualifier would close a combinational loop. Instead the address
+  generator presents the tag as 0 while no burst is open
+  (``open_valid_q`` low), which costs one AND gate per tag bit. A burst
+  that is offered keeps its tag. While no burst is open, the step now
+  follows the drain flag of tag 0 instead of that of the last burst, which can
+  only change the cycle in which the next piece enters the empty burst
+  register.
 
-We traced the second case from a dump of the ``cit_dma`` nets in the same
-run. The RTL has not been changed, and the check stays failing until it is.
+We then read every array lookup of ``cit_dma``, ``cit_dma_rd``,
+``cit_dma_wr`` and ``cit_dma_agen`` whose index is an unreset field of an
+entry that may be invalid. The tracker lookups by R and B ID, the drain
+lookups at the R and landing queue heads, the burst skip, the tag counters
+and the error bits by tag are each ANDed with the valid of their entry, so
+they were left as they were. ``cit_cmd`` has one lookup of this kind
+(``bus_error_set[dma_cmd_err.tag]``), and its index is a reset register.
+
+After the fixes, ``make lint``, ``make elab``, ``make test-dma`` (seeds 1 to
+3), the six DMA proofs of ``make formal`` and ``make formal-dma_wr_full``
+(1,086 s) passed.
 
 Not run
 -------
