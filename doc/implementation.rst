@@ -1465,7 +1465,10 @@ yet (Layout, Results).
        after it
    * - ``cit_cmd``
      - 71,467
-     - not run yet
+     - not run. The target waited 50 minutes for one of the two slots
+       for whole-block Verilator builds on the machine, and was then
+       stopped for lack of time (the build with the ``cit_dma`` netlist
+       took 48 minutes)
      - pass, every control output known through reset and the 64 cycles
        after it
 
