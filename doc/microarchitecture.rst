@@ -313,6 +313,28 @@ model's group quantization and fails on these service times, counted as in
   because a V item that lands after its K is done adds its start and the K
   item's pipeline tail.
 
+Drops by job tag
+~~~~~~~~~~~~~~~~
+
+An item of a draining tag that has issued no read is dropped
+``DROP_DELAY`` cycles after ``cmd_unit_drain`` rises, and its staging
+decrement clears the slot's landed count and V bounds when the buffer takes
+it. A dropped V item gives back its scale store at once, but the scale unit
+stays busy until the last inverse entry of the item is written, and no item
+starts its scales while it is busy.
+
+The delay is ``2 (NUM_CORES + 2) + 1`` (13) cycles. The DMA discards a
+draining tag's beats before its landing queue and at the queue head, except
+a head that it offered before the drain and still holds, so at most one beat
+of the tag is accepted after the drain rises. That beat is accepted in the
+cycle after the DMA's request queue head in the buffer is granted, which
+takes at most ``2 (NUM_CORES + 2) - 1`` cycles, because each of the other
+``NUM_CORES + 1`` shared clients wins the bank at most once before it and
+the quantizer's read takes a contested bank in at most two cycles of four.
+The last cycle covers the landing capture register, so the drop always
+follows the count of that beat. The checker asserts that no beat lands on a
+staging slot between its decrement and the next work item on it.
+
 Core
 ----
 

@@ -56,10 +56,8 @@ module cit_kvq_work
   localparam int unsigned DEC_DEPTH = 4;
   localparam int unsigned WORK_COUNT_W = $clog2(WORK_DEPTH + 1);
   localparam int unsigned DEC_COUNT_W = $clog2(DEC_DEPTH + 1);
-  // Cycles a tag drains before its queued work is dropped. The DMA may still land one beat of
-  // the tag that it offered before the drain, and the crossbar takes it within one grant per
-  // client of its bank, so the dropped staging slot is freed only after that beat has landed.
-  localparam int unsigned DROP_DELAY = 16;
+  // Last landing of a draining tag (two cycles per shared crossbar client), then its capture
+  localparam int unsigned DROP_DELAY = 2 * (NUM_CORES + 2) + 1;
   localparam int unsigned DROP_AGE_W = $clog2(DROP_DELAY + 1);
 
   typedef enum logic [1:0] {

@@ -52,6 +52,7 @@ module cit_kvq_checker
     input logic                            bank_release,
     input logic         [             1:0] v_turn_count,
     input logic                            dec_push_valid,
+    input slot_id_t                        dec_push_slot,
     input logic         [             7:0] data_stored,
     input logic                            dec_push_ready,
     // Abort drain
@@ -142,6 +143,31 @@ module cit_kvq_checker
       stmu_kvq_work_valid && kvq_stmu_work_ready |->
       landed_q[stmu_kvq_work.stage_slot[STAGE_SEL_W-1:0]] == '0)
   else $error("work item taken on a staging slot with beats of an earlier tile");
+
+  // Every beat of a staging tile lands before the slot's decrement is pushed, by a dropped item
+  // as well as by one that has read its tile. The drop delay covers the one beat that the DMA
+  // may still land after a drain has begun (Microarchitecture, Quantizer).
+  logic [NUM_STAGE_SLOTS-1:0] slot_released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_released_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_STAGE_SLOTS; slot++) begin
+        if (dec_push_valid && (dec_push_slot == slot_id_t'(slot))) begin
+          slot_released_q[slot] <= 1'b1;
+        end else if (stmu_kvq_work_valid && kvq_stmu_work_ready &&
+                     (stmu_kvq_work.stage_slot == slot_id_t'(slot))) begin
+          slot_released_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_no_land_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_kvq_land_valid && land_staging |-> !slot_released_q[land_slot])
+  else $error("landing beat on a staging slot after its item was dropped or released");
 
   // STAGING READS
   a_read_after_landing :
@@ -332,6 +358,7 @@ bind cit_kvq cit_kvq_checker #(
     .v_turn_count(u_read.v_turn_count_q),
     .dec_push_valid(u_work.dec_push_valid),
     .dec_push_ready(u_work.dec_push_ready),
+    .dec_push_slot(u_work.dec_push.stage.slot),
     .data_stored(8'(u_match.u_data_queue.stored_q)),
     .write_tag(u_write.write_item.tag),
     .write_held(u_write.hold_q),
