@@ -356,9 +356,11 @@ checked against the RTL, and the other rows were not.
      - high
      - None needed in the RTL. The scale unit stays busy until the last
        entry of its item is written, and no item starts its scales while it
-       is busy. The Quantizer section does not say so yet.
-     - Not yet covered. A quantizer unit test that drains a tag in the
-       middle of a V item's scale steps while the next V item waits.
+       is busy. The Quantizer section now says so (Drops by job tag).
+     - ``make test-kvq``, scale-step drain stream: a V item's tag drained 0
+       to 48 cycles after its tile landed, while its scale steps run and
+       another job's V item waits behind it, at read latencies 4, 5 and 6.
+       The dropped item reads nothing and the next V item is bit-exact.
    * - X2
      - An item of a draining tag that has started reading is abandoned, so
        it never sends its done, and the write order and the corner turn wait
@@ -380,8 +382,12 @@ checked against the RTL, and the other rows were not.
        are cleared together when the quantizer takes the slot's decrement,
        which it does whether it reads or drops the item, and a clear wins
        over a beat in the same cycle. The slot is granted again only after
-       that. The checker asserts that a work item finds its slot cleared. This
-       relies on ``DROP_DELAY`` covering a late DMA beat (Known issues).
+       that. The checker asserts that a work item finds its slot cleared.
+       ``DROP_DELAY`` is derived from the last cycle in which the DMA can
+       land a beat of the draining tag (Quantizer, Drops by job tag), the
+       checker asserts that no beat lands on a slot after its decrement, and
+       the late-beat abort stream of ``make test-kvq`` lands that beat in
+       its last allowed cycle.
      - ``make test-kvq``, half-landed abort stream: four aborts of a V tile at
        half its beats, each followed by the next job's V item in the same
        slot, bit-exact.

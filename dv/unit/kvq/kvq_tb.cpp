@@ -45,6 +45,11 @@ constexpr uint64_t kItemOverhead = 16;
 constexpr uint64_t kTileBudget = 1024;
 constexpr uint64_t kColdTileBudget = 1024 + 64;
 
+// Drain timing of the quantizer (Microarchitecture, Quantizer): the DMA may land one beat of a
+// draining tag up to 2 (NUM_CORES + 2) cycles into the drain, and the drop follows a cycle later
+constexpr int kLateLanding = 2 * (4 + 2);
+constexpr int kDropDelay = kLateLanding + 1;
+
 enum Kind { kKindQ = 0, kKindK = 1, kKindV = 2 };
 
 using Word = std::array<uint16_t, 16>;
@@ -112,6 +117,8 @@ struct Item {
   // Abort drain: never sent, or sent before or during a drain of its tag, landing given up
   bool skipped = false, droppable = false, abandoned = false;
   bool read_when_drained = false;  // its tag was drained after it had read some words
+  bool hold_landing = false;       // lands nothing until its tag is drained
+  bool read_seen = false;
   int stage_beats = 0;
   size_t landed = 0;
 };
@@ -296,6 +303,21 @@ struct Bench {
   bool draining = false;
   int drain_tag = 0;
   uint64_t drain_cycle = 0, drained_cycles = 0;
+  // One more beat of the half-landed item, landed this many cycles into its drain, with values
+  // far outside every tile so that a count or bound taken after the slot's clear shows up
+  int late_landing = -1;
+  bool late_pending = false;
+  uint64_t late_cycle = 0;
+  std::pair<int, Word> late_beat;
+  size_t late_landed = 0;
+  // A drain timed from the first read of an item, at an offset from the drain whose first
+  // allowed drop meets that item's staging decrement. The drained tag is the next item's.
+  size_t timed_reader = SIZE_MAX;
+  int timed_offset = 0;
+  bool timed_armed = false;
+  uint64_t timed_first = UINT64_MAX, timed_last = UINT64_MAX;
+  // Drains of an item's tag a number of cycles after its tile has landed
+  std::deque<std::pair<size_t, int>> landed_drains;
 
   std::deque<std::pair<uint64_t, int>> returns;  // due cycle, address
   std::vector<Item> items;
@@ -370,6 +392,16 @@ struct Bench {
     drain_cycle = cycle;
     drained_cycles = 0;
     for (size_t i = next_done; i < next_work; ++i) items[i].droppable |= items[i].tag == drain_tag;
+    if (late_landing >= 0 && landing_item < items.size()) {
+      const Item& item = items[landing_item];
+      if (item.tag == tag && item.landed > 0 && item.landed < item.beats.size()) {
+        Word word;
+        for (int f = 0; f < 16; ++f) word[f] = uint16_t(((f & 1) ? 0xFA00 : 0x7A00) | f);
+        late_pending = true;
+        late_cycle = cycle + uint64_t(late_landing);
+        late_beat = {item.beats[item.landed].first, word};
+      }
+    }
   }
 
   void drive_drain() {
@@ -384,6 +416,15 @@ struct Bench {
       read_drains.pop_front();
       items[reading_item].read_when_drained = true;
       start_drain(items[reading_item].tag);
+    } else if (!draining && timed_armed && timed_first != UINT64_MAX &&
+               cycle == timed_first + uint64_t(kTileReads + KVQ_READ_LATENCY - kDropDelay + timed_offset)) {
+      timed_armed = false;
+      start_drain(items[timed_reader + 1].tag);
+    } else if (!draining && !landed_drains.empty() && items[landed_drains.front().first].ready_cycle != UINT64_MAX &&
+               cycle == items[landed_drains.front().first].ready_cycle + landed_drains.front().second) {
+      const size_t index = landed_drains.front().first;
+      landed_drains.pop_front();
+      start_drain(items[index].tag);
     } else if (draining && cycle > drain_cycle + 40 && drained_cycles >= 2) {
       draining = false;
     }
@@ -434,12 +475,22 @@ struct Bench {
 
   void drive_land() {
     top->dma_kvq_land_valid = 0;
+    if (late_pending && cycle == late_cycle) {
+      late_pending = false;
+      ++late_landed;
+      top->dma_kvq_land_valid = 1;
+      put_bits(top->dma_kvq_land, 256, 14, late_beat.first);
+      put_word(top->dma_kvq_land, 0, late_beat.second);
+      memory[late_beat.first] = late_beat.second;
+      return;
+    }
     if (land_order.empty() || !chance(land_rate)) return;
     // Beats land in work order, one item after the other
     for (size_t index : land_order) {
       Item& item = items[index];
       if (item.ready_cycle != UINT64_MAX || item.abandoned) continue;
       if (index >= next_work || (land_lead != 0 && index >= next_done + land_lead)) return;
+      if (item.hold_landing) return;
       if (land_beat != 0 && index != landing_item) land_beat = 0;
       landing_item = index;
       if (item.beats.empty()) {
@@ -493,6 +544,11 @@ struct Bench {
         if (!items[i].skipped && items[i].stage_slot == address / kStageSlotWords) {
           reading_item = i;
           reading_offset = address % kStageSlotWords;
+          items[i].read_seen = true;
+          if (i == timed_reader) {
+            if (reading_offset == 0) timed_first = cycle;
+            if (reading_offset == kTileReads - 1) timed_last = cycle;
+          }
           break;
         }
       }
@@ -865,6 +921,104 @@ int main(int argc, char** argv) {
       }
     }
     std::printf("half-landed abort stream: %zu items\n", bench.items.size() - first);
+  }
+
+  // The same aborts with one more beat of the old tile landed as late into the drain as the DMA
+  // can land it, with values far outside the next tile: the next job's V item in the slot must
+  // count none of it and take none of its values into its bounds
+  if (ok) {
+    bench.land_rate = 25;
+    bench.stage_limit = 1;
+    bench.late_landing = kLateLanding;
+    bench.late_landed = 0;
+    const size_t first = bench.items.size();
+    const int rounds = 6;
+    for (int round = 0; round < rounds && ok; ++round) {
+      const Shape& shape = shapes[(round * 3 + 1) % shapes.size()];
+      const int old_tag = (2 * round + 1) & 3;
+      const int new_tag = (2 * round + 2) & 3;
+      const size_t aborted = bench.items.size() + 1;
+      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, 64, shape.upper, kv_slot, old_tag));
+      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, 64, shape.upper, kv_slot, old_tag));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      bench.items.push_back(make_item(kKindV, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, new_tag));
+      bench.items.push_back(make_item(kKindK, shape.d128, shape.group, shape.rows, shape.upper, kv_slot, new_tag));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      bench.half_drain_item = aborted;
+      ok = bench.run(200'000);
+      const Item& old_item = bench.items[aborted];
+      const Item& new_item = bench.items[aborted + 1];
+      if (ok && (!old_item.abandoned || new_item.stage_slot != old_item.stage_slot ||
+                 new_item.done_cycle == UINT64_MAX || bench.late_landed != size_t(round + 1))) {
+        bench.fail("late-beat abort case did not land its late beat or reuse the staging slot");
+        ok = false;
+      }
+    }
+    bench.late_landing = -1;
+    bench.half_drain_item = SIZE_MAX;
+    std::printf("late-beat abort stream: %zu items, %zu beats landed %d cycles into their drain\n",
+                bench.items.size() - first, bench.late_landed, kLateLanding);
+  }
+
+  // Drains whose first allowed drop falls from 8 cycles before to 8 cycles after the staging
+  // decrement of the item ahead, so that one drop meets that decrement push
+  if (ok) {
+    bench.land_rate = 100;
+    bench.stage_limit = kStageSlots;
+    const size_t first = bench.items.size();
+    for (int offset = -8; offset <= 8 && ok; ++offset) {
+      // A dropped item's words are given up only at the next done, so each item has its own slot
+      const size_t reader = bench.items.size();
+      for (int i = 0; i < 3; ++i) {
+        Item item = make_item(kKindK, i != 1 || offset % 2 == 0, i == 2 ? 32 : 128, i == 2 ? 40 : 64, true, kv_slot, i);
+        item.hold_landing = i == 1;
+        bench.items.push_back(item);
+        kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      }
+      bench.timed_reader = reader;
+      bench.timed_offset = offset;
+      bench.timed_armed = true;
+      bench.timed_first = UINT64_MAX;
+      bench.timed_last = UINT64_MAX;
+      ok = bench.run(200'000);
+      if (ok && (bench.timed_armed || bench.timed_last != bench.timed_first + kTileReads - 1 ||
+                 bench.items[reader + 1].done_cycle != UINT64_MAX || bench.items[reader + 1].read_seen)) {
+        bench.fail("sweep case at offset " + std::to_string(offset) +
+                   " did not drop the held item with the reads ahead back to back");
+        ok = false;
+      }
+    }
+    bench.timed_reader = SIZE_MAX;
+    std::printf("drop sweep stream: %zu items, drains at 17 offsets around a staging decrement push\n",
+                bench.items.size() - first);
+  }
+
+  // Drains of a V item's tag while its scale steps run, with another job's V item queued behind
+  // it: the item is dropped before it reads, and the next V item starts its scales once the
+  // steps of the dropped one are done, in either store
+  if (ok) {
+    const size_t first = bench.items.size();
+    const std::vector<int> delays = {0, 8, 16, 24, 32, 40, 48};
+    for (size_t round = 0; round < delays.size() && ok; ++round) {
+      const bool d128 = round % 2 == 0;
+      bench.items.push_back(make_item(kKindK, true, 128, 64, true, kv_slot, 0));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      const size_t dropped = bench.items.size();
+      bench.items.push_back(make_item(kKindV, d128, 32, 5, true, kv_slot, 1));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      bench.items.push_back(make_item(kKindV, !d128, 32, 7 + int(round), true, kv_slot, 2));
+      bench.items.push_back(make_item(kKindK, !d128, 32, 7 + int(round), true, kv_slot, 2));
+      kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
+      bench.landed_drains = {{dropped, delays[round]}};
+      ok = bench.run(200'000);
+      if (ok && (!bench.landed_drains.empty() || bench.items[dropped].done_cycle != UINT64_MAX ||
+                 bench.items[dropped].read_seen || bench.items[dropped + 1].done_cycle == UINT64_MAX)) {
+        bench.fail("scale-step drain case " + std::to_string(round) + " did not drop its V item before its reads");
+        ok = false;
+      }
+    }
+    std::printf("scale-step drain stream: %zu items, V items drained 0 to 48 cycles after landing\n",
+                bench.items.size() - first);
   }
 
   bench.top->final();
