@@ -798,19 +798,10 @@ shared machine, two at a time:
   inverse and middle RAMs are read only for a V word taken, which holds
   their read power to V words and fails on the first Q or K word under M26.
   The row has not been run again since.
-* M41 survives ``test-kvq`` and is waived. It lets the quantizer drop an
-  item of a draining tag while its staging-decrement queue has no credit left,
-  or in the cycle that another item pushes its own decrement, so one
-  decrement would be pushed into a full queue (the checker asserts that
-  every push is taken) or lost. The first case cannot arise in the block:
-  the queue has as many credits as there are staging slots, and an item
-  waiting to be dropped holds a staging slot without a credit. The second
-  needs the first cycle in which a drop is allowed to meet the last word of
-  the item being read, with the next item in preparation of the drained tag.
-  The drain streams of ``test-kvq`` have not produced that cycle (the row
-  survived twice, in 394 and 461 seconds). A directed test that sweeps the
-  drain over the end of an item's reads is still to be written, and the
-  waiver is removed when it lands.
+* M41 (a quantizer drop allowed in the cycle that another item pushes its
+  staging decrement) is killed by the drop sweep stream of ``test-kvq`` in
+  429 seconds. At read latency 4 the drain whose first allowed drop meets
+  the decrement push of the item ahead loses that decrement.
 
 A waived row names ``waived`` as its test and is not run, and the run script
 refuses a table with more than two waived rows.
