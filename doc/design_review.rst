@@ -357,10 +357,15 @@ checked against the RTL, and the other rows were not.
      - None needed in the RTL. The scale unit stays busy until the last
        entry of its item is written, and no item starts its scales while it
        is busy. The Quantizer section now says so (Drops by job tag).
-     - ``make test-kvq``, scale-step drain stream: a V item's tag drained 0
+     - ``make test-kvq``, scale-step drain stream: a V item's tag drained 2
        to 48 cycles after its tile landed, while its scale steps run and
-       another job's V item waits behind it, at read latencies 4, 5 and 6.
-       The dropped item reads nothing and the next V item is bit-exact.
+       another job's V item waits behind it with the read sequencer free, at
+       read latencies 4, 5 and 6. The dropped item reads nothing and the next
+       V item is bit-exact. A copy without the busy test at the scale start
+       also passes at latency 4. The dropped item's steps in flight finish
+       before the next item's first result, and the next item's first V
+       word reaches the input queue head 51 cycles after its first read,
+       after the entries it needs.
    * - X2
      - An item of a draining tag that has started reading is abandoned, so
        it never sends its done, and the write order and the corner turn wait

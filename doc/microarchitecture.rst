@@ -326,14 +326,19 @@ starts its scales while it is busy.
 The delay is ``2 (NUM_CORES + 2) + 1`` (13) cycles. The DMA discards a
 draining tag's beats before its landing queue and at the queue head, except
 a head that it offered before the drain and still holds, so at most one beat
-of the tag is accepted after the drain rises. That beat is accepted in the
-cycle after the DMA's request queue head in the buffer is granted, which
-takes at most ``2 (NUM_CORES + 2) - 1`` cycles, because each of the other
-``NUM_CORES + 1`` shared clients wins the bank at most once before it and
-the quantizer's read takes a contested bank in at most two cycles of four.
-The last cycle covers the landing capture register, so the drop always
-follows the count of that beat. The checker asserts that no beat lands on a
-staging slot between its decrement and the next work item on it.
+of the tag is accepted after the drain rises. The buffer accepts that beat
+in the cycle after its DMA queue head is granted, within
+``2 (NUM_CORES + 2)`` cycles of the drain, because each of the other
+``NUM_CORES + 1`` shared clients wins the bank at most once before that head
+and the quantizer's read takes a contested bank in at most two cycles of
+four. One more cycle covers the landing capture register, so the drop
+follows the count of that beat.
+
+Both rules belong to other units (the DMA landing queue and the crossbar
+arbitration), and a change to either must keep this bound. The checker
+asserts that no beat lands on a staging slot between its decrement and the
+next work item on it, and the late-beat abort stream of ``make test-kvq``
+lands the beat in the last cycle allowed.
 
 Core
 ----

@@ -118,6 +118,7 @@ struct Item {
   bool skipped = false, droppable = false, abandoned = false;
   bool read_when_drained = false;  // its tag was drained after it had read some words
   bool hold_landing = false;       // lands nothing until its tag is drained
+  int land_after_read = -1;        // lands nothing until this many cycles after the timed first read
   bool read_seen = false;
   int stage_beats = 0;
   size_t landed = 0;
@@ -491,6 +492,10 @@ struct Bench {
       if (item.ready_cycle != UINT64_MAX || item.abandoned) continue;
       if (index >= next_work || (land_lead != 0 && index >= next_done + land_lead)) return;
       if (item.hold_landing) return;
+      if (item.land_after_read >= 0 &&
+          (timed_first == UINT64_MAX || cycle < timed_first + uint64_t(item.land_after_read))) {
+        return;
+      }
       if (land_beat != 0 && index != landing_item) land_beat = 0;
       landing_item = index;
       if (item.beats.empty()) {
@@ -993,31 +998,39 @@ int main(int argc, char** argv) {
                 bench.items.size() - first);
   }
 
-  // Drains of a V item's tag while its scale steps run, with another job's V item queued behind
-  // it: the item is dropped before it reads, and the next V item starts its scales once the
-  // steps of the dropped one are done, in either store
+  // Drains of a V item's tag while its scale steps run, with another job's V item waiting behind
+  // it. The dropped item lands shortly before the K item ahead ends its reads, so the waiting
+  // item would start its scales and read at once if the old steps did not hold it back. A drain
+  // in the cycle of the landing would stop the scales from starting, so the first is 2 cycles on.
   if (ok) {
     const size_t first = bench.items.size();
-    const std::vector<int> delays = {0, 8, 16, 24, 32, 40, 48};
+    const std::vector<int> delays = {2, 8, 16, 24, 32, 40, 48};
     for (size_t round = 0; round < delays.size() && ok; ++round) {
       const bool d128 = round % 2 == 0;
+      const size_t reader = bench.items.size();
       bench.items.push_back(make_item(kKindK, true, 128, 64, true, kv_slot, 0));
       kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
-      const size_t dropped = bench.items.size();
-      bench.items.push_back(make_item(kKindV, d128, 32, 5, true, kv_slot, 1));
+      // Five rows land in 40 beats at most, ending the drain delay and 3 cycles before the last read
+      Item dropped = make_item(kKindV, d128, 32, 5, true, kv_slot, 1);
+      dropped.land_after_read = kTileReads - 40 - (delays[round] + kDropDelay + 3);
+      bench.items.push_back(dropped);
       kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
-      bench.items.push_back(make_item(kKindV, !d128, 32, 7 + int(round), true, kv_slot, 2));
-      bench.items.push_back(make_item(kKindK, !d128, 32, 7 + int(round), true, kv_slot, 2));
+      bench.items.push_back(make_item(kKindV, !d128, 32, 2 + int(round % 3), true, kv_slot, 2));
+      bench.items.push_back(make_item(kKindK, !d128, 32, 2 + int(round % 3), true, kv_slot, 2));
       kv_slot = kv_slot + 1 < kFirstKvSlot + kKvSlots ? kv_slot + 1 : kFirstKvSlot;
-      bench.landed_drains = {{dropped, delays[round]}};
+      bench.timed_reader = reader;
+      bench.timed_first = UINT64_MAX;
+      bench.landed_drains = {{reader + 1, delays[round]}};
       ok = bench.run(200'000);
-      if (ok && (!bench.landed_drains.empty() || bench.items[dropped].done_cycle != UINT64_MAX ||
-                 bench.items[dropped].read_seen || bench.items[dropped + 1].done_cycle == UINT64_MAX)) {
+      const Item& old_item = bench.items[reader + 1];
+      if (ok && (!bench.landed_drains.empty() || old_item.done_cycle != UINT64_MAX || old_item.read_seen ||
+                 bench.items[reader + 2].done_cycle == UINT64_MAX)) {
         bench.fail("scale-step drain case " + std::to_string(round) + " did not drop its V item before its reads");
         ok = false;
       }
     }
-    std::printf("scale-step drain stream: %zu items, V items drained 0 to 48 cycles after landing\n",
+    bench.timed_reader = SIZE_MAX;
+    std::printf("scale-step drain stream: %zu items, V items drained 2 to 48 cycles after landing\n",
                 bench.items.size() - first);
   }
 
