@@ -46,6 +46,17 @@ module cit_sas_kvbuf
   logic [K_SCALE_ADDR_W-1:0] wr_k_scale_addr_s0;
   logic [V_SCALE_ADDR_W-1:0] wr_v_scale_addr_s0;
   logic [V_MID_ADDR_W-1:0] wr_v_mid_addr_s0;
+  logic [K_ROW_WORDS-1:0] wr_k_s1;  // one enable per K quarter
+  logic wr_k_scale_s1;
+  logic [1:0] wr_v_s1;  // one enable per V side
+  logic [1:0] wr_v_scale_s1;
+  logic [1:0] wr_v_mid_s1;
+  logic [K_ADDR_W-1:0] wr_k_addr_s1;
+  logic [K_SCALE_ADDR_W-1:0] wr_k_scale_addr_s1;
+  logic [V_ADDR_W-1:0] wr_v_addr_s1;
+  logic [1:0][V_SCALE_ADDR_W-1:0] wr_v_scale_addr_s1;
+  logic [1:0][V_MID_ADDR_W-1:0] wr_v_mid_addr_s1;
+  gbuf_word_t wr_data_s1;
   logic [K_ADDR_W-1:0] rd_k_addr_s0;
   logic [V_ADDR_W-1:0] rd_v_addr_s0;
   logic [K_SCALE_ADDR_W-1:0] rd_k_scale_addr_s0;
@@ -77,6 +88,80 @@ module cit_sas_kvbuf
   assign wr_v_scale_addr_s0 = {intake_buf_wr_select, intake_buf_wr_offset[2:0]};
   assign wr_v_mid_addr_s0 = {intake_buf_wr_select, intake_buf_wr_offset[2:0]};
 
+  // WRITE STAGE
+  // Words are written one cycle after they arrive, to keep the return queue's read pointer off
+  // the word decoders of the flop arrays. A tile turns ready in the cycle after its last return
+  // and is read only once ready, so no read meets a pending write.
+  // Every array has its own enable and address flops, loaded only by its own writes so that
+  // synthesis does not merge them, and no enable reaches more than the 16 words of one array.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_k_s1       <= '0;
+      wr_k_scale_s1 <= 1'b0;
+      wr_v_s1       <= '0;
+      wr_v_scale_s1 <= '0;
+      wr_v_mid_s1   <= '0;
+    end else begin
+      for (int quarter = 0; quarter < K_ROW_WORDS; quarter++) begin
+        wr_k_s1[quarter] <= wr_k_s0 && (intake_buf_wr_offset[1:0] == 2'(quarter));
+      end
+      wr_k_scale_s1 <= wr_k_scale_s0;
+      for (int side = 0; side < 2; side++) begin
+        wr_v_s1[side]       <= wr_v_s0 && (intake_buf_wr_offset[6] == 1'(side));
+        wr_v_scale_s1[side] <= wr_v_scale_s0 && (intake_buf_wr_offset[3] == 1'(side));
+        wr_v_mid_s1[side]   <= wr_v_mid_s0 && (intake_buf_wr_offset[3] == 1'(side));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_k_addr_s1 <= '0;
+    end else if (wr_k_s0) begin
+      wr_k_addr_s1 <= wr_k_addr_s0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_k_scale_addr_s1 <= '0;
+    end else if (wr_k_scale_s0) begin
+      wr_k_scale_addr_s1 <= wr_k_scale_addr_s0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_v_addr_s1 <= '0;
+    end else if (wr_v_s0) begin
+      wr_v_addr_s1 <= wr_v_addr_s0;
+    end
+  end
+
+  for (genvar side = 0; side < 2; side++) begin : g_v_scale_write
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_v_scale_addr_s1[side] <= '0;
+      end else if (wr_v_scale_s0 && (intake_buf_wr_offset[3] == 1'(side))) begin
+        wr_v_scale_addr_s1[side] <= wr_v_scale_addr_s0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_v_mid_addr_s1[side] <= '0;
+      end else if (wr_v_mid_s0 && (intake_buf_wr_offset[3] == 1'(side))) begin
+        wr_v_mid_addr_s1[side] <= wr_v_mid_addr_s0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_buf_kv_wr_valid) begin
+      wr_data_s1 <= intake_buf_wr_data;
+    end
+  end
+
   assign rd_k_addr_s0 = {issue_kbuf_rd_parity, issue_kbuf_rd_key};
   assign rd_k_scale_addr_s0 = {issue_kbuf_rd_parity, issue_kbuf_rd_key[KEY_W-1:2]};
   assign rd_v_addr_s0 = {issue_vbuf_rd_parity, issue_vbuf_rd_lane};
@@ -93,9 +178,9 @@ module cit_sas_kvbuf
         .re   (issue_kbuf_rd_valid),
         .raddr(rd_k_addr_s0),
         .rdata(k_words_s1[quarter]),
-        .we   (wr_k_s0 && (intake_buf_wr_offset[1:0] == 2'(quarter))),
-        .waddr(wr_k_addr_s0),
-        .wdata(intake_buf_wr_data)
+        .we   (wr_k_s1[quarter]),
+        .waddr(wr_k_addr_s1),
+        .wdata(wr_data_s1)
     );
   end
 
@@ -107,9 +192,9 @@ module cit_sas_kvbuf
       .re   (issue_kbuf_rd_valid),
       .raddr(rd_k_scale_addr_s0),
       .rdata(k_scale_word_s1),
-      .we   (wr_k_scale_s0),
-      .waddr(wr_k_scale_addr_s0),
-      .wdata(intake_buf_wr_data)
+      .we   (wr_k_scale_s1),
+      .waddr(wr_k_scale_addr_s1),
+      .wdata(wr_data_s1)
   );
 
   // V ARRAYS
@@ -123,9 +208,9 @@ module cit_sas_kvbuf
         .re   (issue_vbuf_rd_valid),
         .raddr(rd_v_addr_s0),
         .rdata(v_words_s1[side]),
-        .we   (wr_v_s0 && (intake_buf_wr_offset[6] == 1'(side))),
-        .waddr(wr_v_addr_s0),
-        .wdata(intake_buf_wr_data)
+        .we   (wr_v_s1[side]),
+        .waddr(wr_v_addr_s1),
+        .wdata(wr_data_s1)
     );
 
     cit_ram_1r1w #(
@@ -136,9 +221,9 @@ module cit_sas_kvbuf
         .re   (issue_vbuf_rd_valid),
         .raddr(rd_v_scale_addr_s0),
         .rdata(v_scale_words_s1[side]),
-        .we   (wr_v_scale_s0 && (intake_buf_wr_offset[3] == 1'(side))),
-        .waddr(wr_v_scale_addr_s0),
-        .wdata(intake_buf_wr_data)
+        .we   (wr_v_scale_s1[side]),
+        .waddr(wr_v_scale_addr_s1[side]),
+        .wdata(wr_data_s1)
     );
 
     cit_ram_1r1w #(
@@ -149,9 +234,9 @@ module cit_sas_kvbuf
         .re   (issue_vbuf_rd_valid),
         .raddr(rd_v_mid_addr_s0),
         .rdata(v_mid_words_s1[side]),
-        .we   (wr_v_mid_s0 && (intake_buf_wr_offset[3] == 1'(side))),
-        .waddr(wr_v_mid_addr_s0),
-        .wdata(intake_buf_wr_data)
+        .we   (wr_v_mid_s1[side]),
+        .waddr(wr_v_mid_addr_s1[side]),
+        .wdata(wr_data_s1)
     );
   end
 

@@ -144,7 +144,7 @@ module cit_sas_checker
   logic wr_k_area;
 
   assign wr_k_area = !intake_buf_wr_offset[8] ||
-      ((intake_buf_wr_offset[8:7] == 2'b11) && !intake_buf_wr_offset[4]);
+      ((intake_buf_wr_offset[8:7] == 2'b11) && (intake_buf_wr_offset[5:4] == 2'b00));
 
   a_q_fill_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -160,6 +160,20 @@ module cit_sas_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       intake_buf_kv_wr_valid && !wr_k_area |-> flow_v_state[intake_buf_wr_select] == BUF_FILL)
   else $error("V buffer written while its tile is in use");
+
+  // The K and V arrays take each word one cycle after its return, so the tile is still filling
+  // in that cycle and no read of it can meet the write.
+  a_k_fill_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_buf_kv_wr_valid && wr_k_area |=>
+      flow_k_state[$past(intake_buf_wr_select)] == BUF_FILL)
+  else $error("K word lands after its tile turned ready");
+
+  a_v_fill_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_buf_kv_wr_valid && !wr_k_area |=>
+      flow_v_state[$past(intake_buf_wr_select)] == BUF_FILL)
+  else $error("V word lands after its tile turned ready");
 
   a_p_fill_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
