@@ -381,46 +381,19 @@ module cit_fmcu_dpu
   // Sum, normalize and round to nearest even, with the limits of mul
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      logic [TERM_PROD_W-1:0]      product;
-      logic                        carry;
-      logic [FP32_MANT_W-1:0]      mantissa;
-      logic                        guard;
-      logic                        sticky;
-      logic [FP32_MANT_W:0]        rounded;
-      logic signed [EXP_SUM_W-1:0] exp_norm;
-      logic signed [EXP_SUM_W-1:0] exp_final;
-      product = TERM_PROD_W'(term_partial_s6[group].part_low) +
+      logic [   TERM_PROD_W-1:0] sum;
+      logic [FP32_PRODUCT_W-1:0] product;
+      sum = TERM_PROD_W'(term_partial_s6[group].part_low) +
           (TERM_PROD_W'(term_partial_s6[group].part_high) << BF16_MANT_W);
-      carry = product[TERM_PROD_W-1];
-      if (carry) begin
-        mantissa = product[TERM_PROD_W-1-:FP32_MANT_W];
-        guard = product[TERM_PROD_W-FP32_MANT_W-1];
-        sticky = product[TERM_PROD_W-FP32_MANT_W-2:0] != '0;
-      end else begin
-        mantissa = product[TERM_PROD_W-2-:FP32_MANT_W];
-        guard = product[TERM_PROD_W-FP32_MANT_W-2];
-        sticky = product[TERM_PROD_W-FP32_MANT_W-3:0] != '0;
-      end
-      rounded = {1'b0, mantissa} + (FP32_MANT_W + 1)'(guard && (sticky || mantissa[0]));
-      exp_norm = term_partial_s6[group].exp_sum + EXP_SUM_W'(carry);
-      exp_final = exp_norm + EXP_SUM_W'(rounded[FP32_MANT_W]);
-      unique case (term_partial_s6[group].special)
-        SPECIAL_NAN:  term_s6[group] = FP32_QNAN;
-        SPECIAL_INF:  term_s6[group] = {term_partial_s6[group].sign, 8'hFF, 23'd0};
-        SPECIAL_ZERO: term_s6[group] = {term_partial_s6[group].sign, 31'd0};
-        default: begin
-          // The exact product is tiny when its normalized exponent is below 1, whatever the rounding.
-          if (exp_norm < EXP_SUM_W'(1)) begin
-            term_s6[group] = {term_partial_s6[group].sign, 31'd0};
-          end else if (exp_final >= EXP_SUM_W'(255)) begin
-            term_s6[group] = {term_partial_s6[group].sign, 8'hFF, 23'd0};
-          end else begin
-            term_s6[group] = {
-              term_partial_s6[group].sign, exp_final[7:0], rounded[FP32_MANT_W-2:0]
-            };
-          end
-        end
-      endcase
+      product = {sum, (FP32_PRODUCT_W - TERM_PROD_W)'(0)};
+      term_s6[group] = fp32_round_product(
+        term_partial_s6[group].sign,
+        term_partial_s6[group].special == SPECIAL_NAN,
+        term_partial_s6[group].special == SPECIAL_INF,
+        term_partial_s6[group].special == SPECIAL_ZERO,
+        term_partial_s6[group].exp_sum,
+        product
+      );
     end
   end
 

@@ -166,42 +166,16 @@ module cit_fmcu_mid
   // Normalize and round to nearest even, with the limits of mul
   always_comb begin
     for (int group = 0; group < DPU_GROUPS; group++) begin
-      logic        [   W_PROD_W-1:0] product;
-      logic                          carry;
-      logic        [FP32_MANT_W-1:0] mantissa;
-      logic                          guard;
-      logic                          sticky;
-      logic        [  FP32_MANT_W:0] rounded;
-      logic signed [  EXP_SUM_W-1:0] exp_norm;
-      logic signed [  EXP_SUM_W-1:0] exp_final;
-      product = w_partial_s6[group].product;
-      carry   = product[W_PROD_W-1];
-      if (carry) begin
-        mantissa = product[W_PROD_W-1-:FP32_MANT_W];
-        guard = product[W_PROD_W-FP32_MANT_W-1];
-        sticky = product[W_PROD_W-FP32_MANT_W-2:0] != '0;
-      end else begin
-        mantissa = product[W_PROD_W-2-:FP32_MANT_W];
-        guard = product[W_PROD_W-FP32_MANT_W-2];
-        sticky = product[W_PROD_W-FP32_MANT_W-3:0] != '0;
-      end
-      rounded   = {1'b0, mantissa} + (FP32_MANT_W + 1)'(guard && (sticky || mantissa[0]));
-      exp_norm  = w_partial_s6[group].exp_sum + EXP_SUM_W'(carry);
-      exp_final = exp_norm + EXP_SUM_W'(rounded[FP32_MANT_W]);
-      unique case (w_partial_s6[group].special)
-        SPECIAL_NAN:  w_s6[group] = FP32_QNAN;
-        SPECIAL_INF:  w_s6[group] = {w_partial_s6[group].sign, 8'hFF, 23'd0};
-        SPECIAL_ZERO: w_s6[group] = {w_partial_s6[group].sign, 31'd0};
-        default: begin
-          if (exp_norm < EXP_SUM_W'(1)) begin
-            w_s6[group] = {w_partial_s6[group].sign, 31'd0};
-          end else if (exp_final >= EXP_SUM_W'(255)) begin
-            w_s6[group] = {w_partial_s6[group].sign, 8'hFF, 23'd0};
-          end else begin
-            w_s6[group] = {w_partial_s6[group].sign, exp_final[7:0], rounded[FP32_MANT_W-2:0]};
-          end
-        end
-      endcase
+      logic [FP32_PRODUCT_W-1:0] product;
+      product = {w_partial_s6[group].product, (FP32_PRODUCT_W - W_PROD_W)'(0)};
+      w_s6[group] = fp32_round_product(
+        w_partial_s6[group].sign,
+        w_partial_s6[group].special == SPECIAL_NAN,
+        w_partial_s6[group].special == SPECIAL_INF,
+        w_partial_s6[group].special == SPECIAL_ZERO,
+        w_partial_s6[group].exp_sum,
+        product
+      );
     end
   end
 

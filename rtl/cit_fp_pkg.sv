@@ -202,6 +202,51 @@ package cit_fp_pkg;
     return QUANT_MAG_W'(kept) + QUANT_MAG_W'(guard && (sticky || kept[0]));
   endfunction
 
+  // PRODUCT ROUNDING
+  // A product significand, left-aligned with its leading one at bit 47 or 46, rounded to
+  // nearest even with the limits of mul. The flags are the operands' special cases, at most one
+  // set. A result whose normalized exponent is below 1 is zero before any rounding.
+  localparam int unsigned FP32_PRODUCT_W = 2 * FP32_MANT_W;
+  localparam int unsigned FP32_PRODUCT_EXP_W = 10;  // signed biased exponent sum of the operands
+
+  function automatic fp32_t fp32_round_product(
+      logic sign, logic is_nan, logic is_inf, logic is_zero,
+      logic signed [FP32_PRODUCT_EXP_W-1:0] exp_sum, logic [FP32_PRODUCT_W-1:0] product);
+    logic                                 carry;
+    logic        [       FP32_MANT_W-1:0] mantissa;
+    logic                                 guard;
+    logic                                 sticky;
+    logic        [         FP32_MANT_W:0] rounded;
+    logic signed [FP32_PRODUCT_EXP_W-1:0] exp_norm;
+    logic signed [FP32_PRODUCT_EXP_W-1:0] exp_final;
+    carry = product[FP32_PRODUCT_W-1];
+    if (carry) begin
+      mantissa = product[FP32_PRODUCT_W-1-:FP32_MANT_W];
+      guard = product[FP32_PRODUCT_W-FP32_MANT_W-1];
+      sticky = product[FP32_PRODUCT_W-FP32_MANT_W-2:0] != '0;
+    end else begin
+      mantissa = product[FP32_PRODUCT_W-2-:FP32_MANT_W];
+      guard = product[FP32_PRODUCT_W-FP32_MANT_W-2];
+      sticky = product[FP32_PRODUCT_W-FP32_MANT_W-3:0] != '0;
+    end
+    rounded   = {1'b0, mantissa} + (FP32_MANT_W + 1)'(guard && (sticky || mantissa[0]));
+    exp_norm  = exp_sum + FP32_PRODUCT_EXP_W'(carry);
+    exp_final = exp_norm + FP32_PRODUCT_EXP_W'(rounded[FP32_MANT_W]);
+    if (is_nan) begin
+      return FP32_QNAN;
+    end
+    if (is_inf) begin
+      return {sign, FP32_EXP_MAX, FP32_FRAC_W'(0)};
+    end
+    if (is_zero || (exp_norm < FP32_PRODUCT_EXP_W'(1))) begin
+      return {sign, 31'd0};
+    end
+    if (exp_final >= FP32_PRODUCT_EXP_W'(255)) begin
+      return {sign, FP32_EXP_MAX, FP32_FRAC_W'(0)};
+    end
+    return {sign, exp_final[FP32_EXP_W-1:0], rounded[FP32_FRAC_W-1:0]};
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
