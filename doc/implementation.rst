@@ -1522,8 +1522,8 @@ they were left as they were. ``cit_cmd`` has one lookup of this kind
 (``bus_error_set[dma_cmd_err.tag]``), and its index is a reset register.
 
 After the fixes, ``make lint``, ``make elab``, ``make test-dma`` (seeds 1 to
-3), the six DMA proofs of ``make formal`` and ``make formal-dma_wr_full``
-(1,086 s) passed.
+3), the six DMA proofs of ``make formal``, ``make formal-dma_wr_full``
+(1,086 s) and the 19 tests of ``make test-top-minimal`` passed.
 
 Not run
 -------
