@@ -1,4 +1,5 @@
 # Links the part netlists of one unit into a hierarchical netlist and times it at both corners.
+set run_start [clock seconds]
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
   foreach lib $::env(${corner}_LIB_FILES) {
@@ -7,7 +8,9 @@ foreach corner $::env(CORNERS) {
 }
 
 # A part given as a timing model is read as a Liberty cell per corner.
+set model_names {}
 foreach model [split [string trim [expr {[info exists ::env(SYN_MODELS)] ? $::env(SYN_MODELS) : ""}]]] {
+  lappend model_names [file tail $model]
   foreach corner $::env(CORNERS) {
     read_liberty -corner $corner [file join $model [file tail $model]_$corner.lib]
   }
@@ -36,9 +39,20 @@ proc instances_of {part} {
   return [get_cells -hierarchical -filter "ref_name == $part" *]
 }
 
+# The instance of a timing model is a leaf cell, and is counted with its model instead.
 proc leaf_cells {instance pattern} {
   set prefix [expr {$instance eq "" ? "" : "[get_full_name $instance]/"}]
-  return [get_cells -quiet -filter "is_hierarchical == 0 && ref_name =~ $pattern" "$prefix*"]
+  set leaves [get_cells -quiet -filter "is_hierarchical == 0 && ref_name =~ $pattern" "$prefix*"]
+  if {[llength $::model_names] == 0} {
+    return $leaves
+  }
+  set cells {}
+  foreach cell $leaves {
+    if {[lsearch -exact $::model_names [get_property $cell ref_name]] < 0} {
+      lappend cells $cell
+    }
+  }
+  return $cells
 }
 
 proc part_pins {part direction} {
@@ -61,6 +75,23 @@ foreach part $::env(SYN_PARTS) {
   incr total_cells [expr {$cells * $instances}]
   incr total_macros [expr {$macros * $instances}]
   puts "PART $part instances $instances cells $cells macros $macros"
+}
+
+# A timing model carries the cell and macro counts of its own linked run in a file beside it.
+foreach model [split [string trim [expr {[info exists ::env(SYN_MODELS)] ? $::env(SYN_MODELS) : ""}]]] {
+  set name [file tail $model]
+  set instances [llength [get_cells -quiet -hierarchical -filter "ref_name == $name" *]]
+  set counts [file join $model ${name}_cells.txt]
+  if {[file exists $counts]} {
+    set channel [open $counts]
+    lassign [read $channel] cells macros
+    close $channel
+    incr total_cells [expr {$cells * $instances}]
+    incr total_macros [expr {$macros * $instances}]
+    puts "PART $name instances $instances cells $cells macros $macros model"
+  } else {
+    puts "PART $name instances $instances cells unknown macros unknown model"
+  }
 }
 puts "SUMMARY cells $total_cells"
 puts "SUMMARY macros $total_macros"
@@ -103,28 +134,56 @@ foreach part $::env(SYN_PARTS) {
 # The worst setup path at WC and hold path at BC from each part instantiated at this level,
 # a timing model included, into each other one.
 set children {}
-set model_names {}
-foreach model [split [string trim [expr {[info exists ::env(SYN_MODELS)] ? $::env(SYN_MODELS) : ""}]]] {
-  lappend model_names [file tail $model]
-}
 foreach part [concat $::env(SYN_PARTS) $model_names] {
   if {$part ne $::env(DESIGN_NAME) && [llength [get_cells -quiet -filter "ref_name == $part" *]] > 0} {
     lappend children $part
   }
 }
+# A part output that drives a part input on the same net is one wire arc, and OpenSTA
+# advances a path past only one -through per arc, so a search through both sets of pins
+# finds no path there. The inputs that the part drives directly are found by net and searched
+# alone. Parts joined through logic of this level are searched through both sets.
+proc part_nets {pins} {
+  set nets [dict create]
+  foreach pin $pins {
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net ne ""} {
+      dict set nets [get_full_name $net] 1
+    }
+  }
+  return $nets
+}
+
 foreach from $children {
   set out_pins [get_pins -quiet -filter "direction == output" -of_objects [get_cells -filter "ref_name == $from" *]]
+  set out_nets [part_nets $out_pins]
   foreach to $children {
     if {$to eq $from} {
       continue
     }
     set in_pins [get_pins -quiet -filter "direction == input" -of_objects [get_cells -filter "ref_name == $to" *]]
+    set driven {}
+    foreach pin $in_pins {
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net ne "" && [dict exists $out_nets [get_full_name $net]]} {
+        lappend driven $pin
+      }
+    }
     foreach {check delay scene} {setup max WC hold min BC} {
-      set path_end [lindex [find_timing_paths -through $out_pins -through $in_pins -path_delay $delay \
-                              -scenes $scene -sort_by_slack] 0]
-      if {$path_end ne ""} {
-        puts "BETWEEN ${from}_to_$to ${check}_$scene [sta::format_time [$path_end slack] 1]\
-              [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]"
+      set path_ends [find_timing_paths -through $out_pins -through $in_pins -path_delay $delay \
+                       -scenes $scene -sort_by_slack]
+      if {[llength $driven] > 0} {
+        lappend path_ends {*}[find_timing_paths -through $driven -path_delay $delay -scenes $scene -sort_by_slack]
+      }
+      set worst ""
+      foreach path_end $path_ends {
+        if {$worst eq "" || [$path_end slack] < [$worst slack]} {
+          set worst $path_end
+        }
+      }
+      if {$worst ne ""} {
+        puts "BETWEEN ${from}_to_$to ${check}_$scene [sta::format_time [$worst slack] 1]\
+              [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]"
       }
     }
   }
@@ -151,8 +210,19 @@ report_checks -path_delay max -scenes WC -group_path_count 1000 -endpoint_path_c
 # The interface timing of the linked unit at each corner, for a parent too large to link whole.
 if {[info exists ::env(SYN_MODEL_DIR)] && $::env(SYN_MODEL_DIR) ne ""} {
   file mkdir $::env(SYN_MODEL_DIR)
+  set channel [open [file join $::env(SYN_MODEL_DIR) $::env(DESIGN_NAME)_cells.txt] w]
+  puts $channel "$total_cells $total_macros"
+  close $channel
   foreach scene $::env(CORNERS) {
     write_timing_model -scene $scene -library_name $::env(DESIGN_NAME)_$scene -cell_name $::env(DESIGN_NAME) \
       [file join $::env(SYN_MODEL_DIR) $::env(DESIGN_NAME)_$scene.lib]
   }
 }
+
+# RUN
+# Wall time and peak resident memory of this OpenSTA process, read from Linux.
+set channel [open /proc/self/status]
+regexp {VmHWM:\s+([0-9]+)} [read $channel] -> peak_kb
+close $channel
+puts "SUMMARY run_seconds [expr {[clock seconds] - $run_start}]"
+puts "SUMMARY peak_memory_kb $peak_kb"

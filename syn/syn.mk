@@ -139,8 +139,10 @@ $(SYN_PARTS_DIR)/%/linked.v: $(SYN_PARTS_DIR)/%/netlist.v
 	awk '/^  [A-Za-z_0-9]+ #\($$/ { sub(/ #\($$/, ""); name = $$0; skip = 1; next } \
 	  skip && /^  \) / { sub(/^  \)/, name); skip = 0 } !skip' $< > $@
 
+# OpenSTA reads its script as it runs, so each run takes a copy.
 $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
-	$(SYN_PART_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_DIR)/link.tcl \
+	cp $(SYN_DIR)/link.tcl $(@D)/link.tcl
+	$(SYN_PART_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(@D)/link.tcl \
 	  RUN_LOG_NAME_STEM=part SYN_NETLISTS=$< SYN_PARTS=$(*F) SYN_BLACK_BOXES="$(SYN_PARTS_$(*F))" \
 	  > $@.tmp 2>&1
 	@grep -q 'SUMMARY setup_WC' $@.tmp
@@ -152,7 +154,8 @@ $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
 $(SYN_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
     $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log)
 	@mkdir -p $(SYN_WORK)
-	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_DIR)/link.tcl \
+	cp $(SYN_DIR)/link.tcl $(SYN_WORK)/link.tcl
+	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_WORK)/link.tcl \
 	  RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
 	  SYN_BLACK_BOXES="$(SYN_LINK_OPEN)" \
 	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(SYN_MODELS_DIR)/$(UNIT))" \
