@@ -7,6 +7,12 @@ SYN_BUILD  ?= default
 SYN_CORES  ?= 2
 
 SYN_DIR    := $(CURDIR)/syn
+
+# The flow stops on any inferred memory above SYNTH_MEMORY_MAX_BITS, to catch a RAM that
+# should have been a macro. Every RAM here sits behind a wrapper, so what Yosys still infers
+# is a FIFO or a small store kept as flops, and the write queue of the quantizer's packer
+# (16 x 274 bits) is above the flow's default of 4,096.
+SYN_MEMORY_MAX_BITS ?= 8192
 SYN_FLIST   = $(FLIST_$(SYN_BUILD))
 SYN_WORK    = $(abspath $(BUILD))/syn/$(UNIT)_$(SYN_BUILD)
 
@@ -27,6 +33,7 @@ SYN_FLOW = cd $(SYN_WORK) && env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-direc
   VERILOG_FILES="$(SYN_SOURCES)" \
   VERILOG_TOP_PARAMS="$(SYN_PARAMS)" \
   NUM_CORES=$(SYN_CORES) \
+  SYNTH_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
   $(if $(CORE_UTILIZATION),CORE_UTILIZATION=$(CORE_UTILIZATION)) \
   $(if $(SYNTH_HIERARCHICAL),SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL))
 
@@ -124,6 +131,7 @@ SYN_PART_FLOW = cd $(@D) && env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-direct
     $(wildcard rtl/*_pkg.sv)))" \
   VERILOG_TOP_PARAMS="$(call syn_params,$(*F),$(if $(filter common,$(*D)),default,$(*D)))" \
   SYNTH_BLACKBOXES="$(SYN_PARTS_$(*F))" \
+  SYNTH_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
   NUM_CORES=$(SYN_CORES)
 
 $(SYN_PARTS_DIR)/%/netlist.v:
