@@ -169,21 +169,23 @@ foreach from $children {
         lappend driven $pin
       }
     }
+    # A path end is freed by the next search, so its figures are read at once.
     foreach {check delay scene} {setup max WC hold min BC} {
-      set path_ends [find_timing_paths -through $out_pins -through $in_pins -path_delay $delay \
-                       -scenes $scene -sort_by_slack]
+      set searches [list [list -through $out_pins -through $in_pins]]
       if {[llength $driven] > 0} {
-        lappend path_ends {*}[find_timing_paths -through $driven -path_delay $delay -scenes $scene -sort_by_slack]
+        lappend searches [list -through $driven]
       }
-      set worst ""
-      foreach path_end $path_ends {
-        if {$worst eq "" || [$path_end slack] < [$worst slack]} {
-          set worst $path_end
+      set worst {}
+      foreach search $searches {
+        set path_end [lindex [find_timing_paths {*}$search -path_delay $delay -scenes $scene -sort_by_slack] 0]
+        if {$path_end ne "" && ($worst eq "" || [$path_end slack] < [lindex $worst 0])} {
+          set worst [list [$path_end slack] [get_full_name [get_property $path_end startpoint]] \
+                       [get_full_name [get_property $path_end endpoint]]]
         }
       }
       if {$worst ne ""} {
-        puts "BETWEEN ${from}_to_$to ${check}_$scene [sta::format_time [$worst slack] 1]\
-              [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]"
+        lassign $worst slack startpoint endpoint
+        puts "BETWEEN ${from}_to_$to ${check}_$scene [sta::format_time $slack 1] $startpoint $endpoint"
       }
     }
   }
