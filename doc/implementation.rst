@@ -366,6 +366,13 @@ sign-off does:
 * A part that a build option reaches is synthesized once per build, with the
   values that its parent passes in that build. Every other part is
   synthesized once for both builds.
+* The flow stops on any memory that Yosys infers above
+  ``SYNTH_MEMORY_MAX_BITS``, meant to catch a RAM that should have been a
+  macro. Every RAM here sits behind a wrapper, so what Yosys still infers is
+  a FIFO or a small store kept as flops. ``syn/syn.mk`` raises the limit to
+  8,192 bits because the write queue of the quantizer's packer
+  (``u_quant.u_pack.u_write_fifo``, 16 x 274 bits) is above the flow's
+  default of 4,096. The limit changes no netlist.
 * Each part netlist is timed alone against the port budget of the SDC, with
   its black boxes left open.
 * The part netlists are linked into one hierarchical netlist and timed in
@@ -379,7 +386,7 @@ sign-off does:
      - Black boxes
      - Synthesized
      - Instances in ``cit_top``
-   * - ``cit_fmcu_dpu``
+   * - ``cit_fmcu_dpu``, with its V middle unit ``cit_fmcu_mid``
      - none
      - once
      - 32
@@ -447,7 +454,21 @@ cells and macros of every part, the worst setup and hold slack at each
 corner, the worst path into and out of every part (``CROSSING`` lines), the
 worst path from each part to each other part at the same level (``BETWEEN``
 lines), the ten worst setup endpoints at WC with their full paths, the ten
-worst hold endpoints at BC and every failing setup endpoint at WC.
+worst hold endpoints at BC, every failing setup endpoint at WC, and the wall
+time and peak memory of the OpenSTA run. A timing model leaves the cell and
+macro counts of its own linked run beside its Liberty files, and a run that
+reads the model adds them to its total. OpenSTA reads its script as it runs,
+so every run works on its own copy of ``syn/link.tcl``.
+
+A part output that drives a part input on the same net is a single wire arc
+in OpenSTA, and a path advances past only one ``-through`` point per arc. A
+search through the output pins of one part and then the input pins of the
+other therefore finds nothing where the two are joined directly, and the
+``BETWEEN`` lines of the earlier runs missed most pairs, such as
+``cit_pquant`` into the P buffer of ``cit_sas``. The inputs that a part
+drives directly are now found by net and searched on their own, and parts
+joined through logic of their parent are still searched through both sets
+of pins.
 
 The timing is taken before placement, and three things follow from that:
 
@@ -461,28 +482,44 @@ The timing is taken before placement, and three things follow from that:
   part was synthesized with the values on its instances, except
   ``CORE_ID`` of ``cit_core``, which its logic does not use.
 
-The whole netlist does not fit in the memory of these machines.
-``make synth UNIT=cit_fmcu`` links one FMCU (657,281 cells) and peaked at
-3.3 GB in OpenSTA. The four FMCUs alone hold 2.6 million cells, so the block
-would need more than 13 GB, while the free memory of the machine stayed
-between 0 and 9 GB during these runs. ``make synth UNIT=cit_top`` therefore
-links and times one core on its own (``make synth UNIT=cit_core``), writes a
-timing model of the core's ports at each corner with ``write_timing_model``,
-and times ``cit_top`` with four instances of that model. Paths inside a core
-are timed in the core run and paths between a core and the other units in
-the top run. ``SYN_MODEL_PARTS=`` links the whole netlist instead.
+The whole netlist does not fit in the memory of these machines. A linked
+core is 2.5 million cells and the block 10.3 million, and
+``make synth UNIT=cit_fmcu`` (825,608 cells) already peaked at 4.1 GB in
+OpenSTA, so the block would need about 50 GB against the 24 GB of the
+machine. ``make synth UNIT=cit_top`` therefore links and times one core on
+its own (``make synth UNIT=cit_core``), writes a timing model of the core's
+ports at each corner with ``write_timing_model``, and times ``cit_top`` with
+four instances of that model. Paths inside a core are timed in the core run
+and paths between a core and the other units in the top run.
+``SYN_MODEL_PARTS=`` links the whole netlist instead.
 
 Runs
 ~~~~
 
-The runs below read the RTL before the rotation and the V middles, the
-default build, between 13:53 and 17:00 on 21 December, under a load average between 15 and 25 and
-with the free memory of the machine at times near zero. ``cit_fmcu_dpu``,
-``cit_fmcu`` and ``cit_stmu`` were taken from the earlier runs on commit
-555b9c3, because no file that they read has changed since. Times are wall
-clock on two cores, memory is the peak resident size of Yosys. The ``cit_rfu``
-row is for the RTL before its fix (below). ``cit_kvq`` was not synthesized
-on this RTL.
+The runs below read the RTL of this release (commit 1738f7e) in the default
+build, between 19:04 and 22:00 on 21 December, one Yosys run at a time with
+``SYN_CORES=3``. The load average stayed between 25 and 35 and the free
+memory of the machine between 0 and 12 GB, so Yosys got a third to a half of
+a core, and its times below are wall clock under that load. Memory is the
+peak resident size of Yosys.
+
+``cit_sas`` was taken from the head of its timing fix, commit 06904f9, whose
+V and K buffer writes are registered one cycle ahead of the arrays. The same
+commit rounds the FMCU term and the V middle products through one FP32
+package function, and that change is not in the ``cit_fmcu_dpu`` timed here,
+which is the one of this release. ``cit_sas`` of this release was timed on
+its own as well.
+
+Six netlists were taken from the earlier runs, because no file that they
+read has changed since and none of them uses the package values that did
+change (the 30 KV slots of 432 words, the FMCU latency of 14 and the FMCU
+and P-row structs): ``cit_fp32_mul``, ``cit_recip``, ``cit_rfu_rfe`` and
+``cit_post`` from the runs on the RTL before the rotation, ``cit_rfu`` from
+its run after the fix of its start decision, and ``cit_pquant`` from its run
+on this release's RTL before the final merge. Each was timed again here
+under the current SDC. ``cit_fmcu_dpu`` was synthesized again because its V
+middle unit changed. ``cit_dma`` was synthesized again because its address
+generator reads the slot base, which the 432-word KV slot moves.
 
 .. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
@@ -494,167 +531,149 @@ on this RTL.
      - Setup BC (ps)
      - Hold BC (ps)
      - Yosys time, memory
-     - Target
-   * - ``cit_fmcu_dpu``
-     - 69,682
-     - +545.5
+   * - ``cit_fmcu_dpu``, with ``cit_fmcu_mid``
+     - 90,166
+     - +557.4
      - +35.3
-     - +1,305.6
+     - +1,309.0
      - +30.8
-     - 14 min 21 s, 0.5 GB
-     - ``make synth-part UNIT=cit_fmcu_dpu``
+     - 38 min 53 s, 0.6 GB
    * - ``cit_fmcu``, own logic
-     - 99,825
-     - +1,654.6
-     - +40.6
-     - +1,834.5
-     - +44.1
-     - 3 min 56 s, 0.4 GB
-     - ``make synth-part UNIT=cit_fmcu``
+     - 104,288
+     - +1,671.7
+     - +46.9
+     - +1,838.8
+     - +47.6
+     - 7 min 54 s, 0.4 GB
    * - ``cit_rfu_rfe``
      - 14,662
      - +908.0
      - +47.3
      - +1,575.4
      - +47.6
-     - 1 min 10 s, 0.2 GB
-     - ``make synth-part UNIT=cit_rfu_rfe``
+     - earlier run
    * - ``cit_rfu``, own logic
-     - 492,444 and 24 macros
-     - -11.7
+     - 493,697 and 24 macros
+     - +684.9
      - +70.3
-     - +1,394.3
+     - +1,437.1
      - +19.1
-     - 26 min 31 s, 1.5 GB
-     - ``make synth-part UNIT=cit_rfu``
+     - earlier run
    * - ``cit_fp32_mul``
      - 4,845
      - +856.5
      - +103.1
      - +1,443.8
      - +50.9
-     - 39 s, 0.2 GB
-     - ``make synth-part UNIT=cit_fp32_mul``
+     - earlier run
    * - ``cit_recip``
      - 24,942
      - +1,181.9
      - +90.8
      - +1,788.6
      - +48.8
-     - 4 min 5 s, 0.2 GB
-     - ``make synth-part UNIT=cit_recip``
+     - earlier run
    * - ``cit_post``, own logic
      - 464,629 and 8 macros
      - +950.0
      - +15.1
      - +1,407.4
      - +7.2
-     - 51 min 42 s, 1.5 GB
-     - ``make synth-part UNIT=cit_post``
+     - earlier run
    * - ``cit_pquant``, own logic
-     - 30,692 and 8 macros
-     - +1,262.6
+     - 30,290 and 8 macros
+     - +1,242.5
      - +40.1
      - +1,870.5
      - +2.4
-     - 2 min 31 s, 0.3 GB
-     - ``make synth-part UNIT=cit_pquant``
-   * - ``cit_sas``
-     - 79,990 and 148 macros
-     - -35.8
+     - earlier run
+   * - ``cit_sas`` at 06904f9
+     - 129,196 and 148 macros
+     - +25.4
      - +52.3
-     - +1,366.6
+     - +1,353.3
+     - +16.6
+     - 7 min 22 s, 0.5 GB
+   * - ``cit_sas`` of this release
+     - 128,185 and 148 macros
+     - -58.2
+     - +52.3
+     - +1,376.3
      - +25.1
-     - 2 min 3 s, 0.3 GB
-     - ``make synth-part UNIT=cit_sas``
+     - earlier run
    * - ``cit_core``, own logic
      - 35
      - +2,312.9
      - +107.3
      - +2,415.3
      - +50.1
-     - 3 s, 0.2 GB
-     - ``make synth-part UNIT=cit_core``
+     - 4 s, 0.2 GB
    * - ``cit_gbuf``
-     - 115,498 and 64 macros
-     - +1,042.7
-     - +54.5
-     - +1,542.2
+     - 115,353 and 64 macros
+     - +1,119.9
+     - +67.0
+     - +1,583.4
      - +7.5
-     - 3 min 35 s, 0.5 GB
-     - ``make synth UNIT=cit_gbuf``
-   * - ``cit_stmu``
-     - 150,273
-     - +635.3
-     - +64.5
-     - +1,102.7
-     - +34.8
-     - 42 min, 0.7 GB
-     - ``make synth-part UNIT=cit_stmu``
+     - 7 min 30 s, 0.5 GB
    * - ``cit_dma``
-     - 31,051
-     - +1,081.1
-     - +73.1
-     - +1,319.8
-     - +36.8
-     - 1 min 57 s, 0.2 GB
-     - ``make synth-part UNIT=cit_dma``
+     - 31,063
+     - +1,100.5
+     - +72.8
+     - +1,308.7
+     - +36.7
+     - 5 min 39 s, 0.2 GB
    * - ``cit_cmd``
-     - 70,348
-     - +202.1
+     - 71,467
+     - +117.7
      - +35.3
-     - +1,136.4
+     - +1,096.7
      - +36.2
-     - 8 min 44 s, 0.8 GB
-     - ``make synth-part UNIT=cit_cmd``
+     - 13 min 29 s, 0.8 GB
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
      - +67.2
      - +2,443.3
      - +30.8
-     - 4 s, 0.2 GB
-     - ``make synth-part UNIT=cit_top``
+     - 8 s, 0.2 GB
 
-A part timed alone sees every input 500 ps after the clock edge, so its
-figures are the port budget's and not the block's. Two parts fail on their
-own:
+``make synth-part UNIT=<part>`` gives each row. A part timed alone sees
+every input 500 ps after the clock edge, so its figures are the port
+budget's and not the block's. Only ``cit_sas`` of this release fails on its
+own, by 58.2 ps at 1,000 endpoints or more on the V-scale stores, as before.
+At 06904f9 it meets timing by 25.4 ps. Its worst path now runs from the P
+buffer read row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a
+single INVx1 that drives 57 pins (280 fF, 1,810 ps) into the next-operation
+register ``u_issue.next_op_q[106]``, three cells in all. Placement will
+buffer that net, but the path keeps only 1% of the period and must be
+checked again after placement.
 
-* ``cit_rfu`` misses by 11.7 ps at two endpoints, the busy flags
-  ``slot_busy_q``. The path starts at the preparation buffer select
-  ``prep_buf_q``, which steers every score and slot word of the buffer.
-  Yosys carries it through a chain of 17 buffers (about 900 ps), and the
-  side word it selects drives the state RAM addresses of 16 macros
-  (800 ps in one cell) before the row-state compare that decides the start.
-  The start decision now reads its own copy of the select and compares the
-  two buffers' sides directly, and the bound checker asserts that the copies
-  agree. ``make test-rfu`` passes on both builds and ``make lint`` is clean.
-  Synthesized again with the fix, the part keeps +684.9 ps at WC with
-  493,697 cells and no failing endpoint, and its worst path now ends at the
-  read address of the l RAM (``make synth-part UNIT=cit_rfu``, 27 min 46 s,
-  1.5 GB).
-* ``cit_sas`` misses by up to 35.8 ps at 1,000 endpoints or more (the report
-  stops at 1,000), every one of them a flop of the V-scale stores
-  ``u_kvbuf.g_v_side[*].u_v_scales``, each a small ``cit_ram_1r1w`` kept as
-  flops. The worst path starts at the read pointer of the intake's return
-  queue (``u_intake.u_return.read_ptr[1]``) and passes 15 cells, 1,560 ps of
-  them in one NAND2 that drives the write enables of 51 words (241 fF). The
-  scheduler is not changed here.
+``cit_cmd`` keeps +117.7 ps alone, less than the +202.1 ps of the earlier
+RTL. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds into the
+performance counter ``u_regs.perf_count_q[255]`` through 31 cells. In the
+linked block that port is a flop of ``cit_dma``, which arrives well before
+the 500 ps of the budget (below).
+
+``cit_kvq`` was synthesized whole for the first time, with its multipliers
+and reciprocal as parts as the flow defines them. The first run stopped
+after 20 minutes at the flow's check of inferred memories, on the packer's
+write queue (see the list above), and was started again with the raised
+limit.
 
 Linked runs
 ~~~~~~~~~~~
 
-A core is about 2.5 million cells: ``cit_rfu`` linked is 741,681 and
-``cit_post`` 679,207, where the memory estimate above had assumed much
-less. Linked whole it would need more than 12 GB in OpenSTA, while the free
-memory of the machine was between 0 and 15 GB. ``cit_fmcu``, ``cit_rfu``
-and ``cit_post`` are therefore linked on their own, each writes a timing
-model, and ``cit_core`` is linked from the three models, ``cit_sas``,
-``cit_pquant`` with its multipliers and reciprocal, and its own logic
-(``SYN_MODEL_PARTS = cit_core cit_fmcu cit_rfu cit_post``). Paths inside a
-modelled part are timed in its own linked run only.
+The block is about 10.3 million cells, and linking even one FMCU
+(825,608 cells) took 4.1 GB in OpenSTA. Scaled by cells the whole block would
+need about 50 GB, against 24 GB in the machine and between 0 and 12 GB free
+during these runs. ``make synth UNIT=cit_top`` therefore times the block
+with timing models, as described above: ``cit_fmcu``, ``cit_rfu`` and
+``cit_post`` are linked on their own and join ``cit_core`` as models, and
+the linked core joins ``cit_top`` as a model, four times. Paths inside a
+modelled part are timed in its own linked run only. The cell counts of the
+table include the cells inside the models.
 
-.. list-table:: Linked parts, default build
+.. list-table:: Linked runs, default build
    :header-rows: 1
 
    * - Run
@@ -663,88 +682,85 @@ modelled part are timed in its own linked run only.
      - Hold WC (ps)
      - Setup BC (ps)
      - Hold BC (ps)
-     - Time, memory of OpenSTA
+     - OpenSTA time, memory
    * - ``make synth UNIT=cit_fmcu``, eight DPUs
-     - 657,281
-     - +942.9
-     - +40.6
-     - +1,753.4
+     - 825,608
+     - +847.9
+     - +46.9
+     - +1,710.3
      - +30.8
-     - 7 min 13 s, 3.3 GB
+     - 18 min, 4.1 GB
    * - ``make synth UNIT=cit_rfu``, 17 exponent units
-     - 741,681 and 24 macros
-     - -11.7
-     - +49.9
-     - +1,394.3
-     - -0.8
-     - 16 min 50 s, 3.8 GB
+     - 742,934 and 24 macros
+     - +684.9
+     - +48.9
+     - +1,437.1
+     - -1.3
+     - 40 min 42 s, 3.8 GB
    * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
      - 679,207 and 8 macros
      - +170.2
      - +15.1
      - +1,407.4
      - +7.2
-     - 36 min 11 s, 3.5 GB
+     - 61 min, 3.5 GB
    * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
-     - 218,004 and 156 macros, and the three models
-     - -35.8
-     - +49.2
-     - +1,306.2
+     - 2,514,554 and 188 macros
+     - +25.4
+     - +47.7
+     - +1,306.9
      - +2.4
-     - timing done, core model not written by 17:05
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_core"``
-     - 367,181 and 64 macros
-     - +344.4
+     - 8 min 10 s, 1.6 GB
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``, four
+       core models
+     - 10,276,107 and 816 macros
+     - +156.6
      - +48.3
-     - +1,472.5
+     - +1,369.5
      - +7.5
-     - 8 min 7 s, 2.0 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``, four core models
-     - 367,181 and 64 macros, and the core models
-     - +155.3
-     - +48.3
-     - +1,369.0
-     - +7.5
-     - timing done at 17:05
+     - 4 min 8 s, 1.3 GB
 
-The ``cit_rfu`` run linked the netlist before the fix, so its -11.7 ps is
-the path described above, which the fixed part no longer has. Its hold
-figure is a path that no part run saw: the output register of the rescale
-path's exponent unit (``u_rescale.u_exponent_unit``, a ``cit_rfu_rfe``)
+The times include writing the models, which took most of the ``cit_rfu``
+and ``cit_post`` runs.
+
+The FMCU's worst path is inside each DPU, from the control register
+``u_dpu/control_q[23]`` through 36 cells into the first adder stage of the V
+middle term (``u_first_b.magnitude_s1[25]``), at +847.9 ps. The QK/PV
+operand select into the first stage of the 8 x 128 lanes keeps more than
+that. With the 500 ps input budget it keeps +1,671.7 ps in the part alone
+(``sas_fmcu_beat_valid`` into ``g_dpu[0].narrow_s1``, nine cells), and
+linked in the core the worst path from ``cit_sas`` into the FMCU model keeps
++2,000.3 ps at WC and +60.7 ps of hold at BC.
+
+The ``cit_rfu`` hold figure is the path that no part run saw: the output
+register of the rescale path's exponent unit (``u_rescale.u_exponent_unit``)
 drives the data pins of the rescale RAM ``u_r_ram`` directly, and with an
-ideal clock its clock-to-output delay at BC is 0.8 ps short of the 50 ps
+ideal clock its clock-to-output delay at BC is 1.3 ps short of the 50 ps
 hold time of the ``fakeregfile_64x64`` Liberty arcs. This is left to the
-hold repair after clock-tree synthesis and is not changed in RTL.
-
-In ``cit_post`` the worst path runs from the header pipeline
+hold repair after clock-tree synthesis and is not changed in RTL. In
+``cit_post`` the worst path still runs from the header pipeline
 (``header_pipe[0][246]``) into the first stage of all 16 quantizer
-multipliers (``g_quant.u_quant.g_lane[*].u_mul.part_low_s1``) and keeps
-+170.2 ps, against +950.0 ps for the part alone with its multipliers as
-black boxes. It meets timing but keeps less than a tenth of the period, so
-it must be checked after placement.
+multipliers and keeps +170.2 ps.
 
-The core link fails only inside ``cit_sas``, on the V-scale path of the part
-alone (-35.8 ps): its ten worst setup endpoints at WC are the flops
-``u_sas/u_kvbuf.g_v_side[1].u_v_scales.g_model.memory[14][53:45]`` and
-their neighbours. Its ten worst hold endpoints at BC are the data pins of
-the ``u_wait_data`` RAM of ``cit_pquant`` (+2.4 ps), as in the part alone.
+The core meets timing with ``cit_sas`` at 06904f9. Its ten worst setup
+endpoints at WC are the ``cit_sas`` paths of the part alone, into
+``u_issue.next_op_q[106:109]`` (+25.4 ps to +38.8 ps), ``load_row_s1`` and
+``u_qbuf.row_in_word_s1`` (+47.3 ps to +223.9 ps). Its ten worst hold
+endpoints at BC are the data pins of the ``u_wait_data`` RAM of
+``cit_pquant`` (+2.4 ps), as in the part alone.
 
-With the four core models (``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``)
-no setup endpoint fails at WC. The worst path runs from the zero threshold
-register ``u_cmd/u_regs.cmd_core_zero_threshold`` into the threshold input of
-the cores, which fans out to the 17 exponent units of each, and keeps
-+155.3 ps, so it must be checked after placement. The figures below without
-the core models come from the first top-level link.
-
-Before the core model was ready, ``cit_top`` was linked with
-``cit_core`` and ``cit_kvq`` left as black boxes, so it times
-``cit_gbuf``, ``cit_stmu``, ``cit_dma``, ``cit_cmd`` and the top level's own
-logic together. No setup endpoint fails at WC. The ten worst setup endpoints
-are all inside ``cit_cmd``: the performance counter bits
-``u_regs.perf_count_q[63:56]`` and ``[127:126]``, from the busy flags
-``u_track.live_q`` through the 64-bit add (+344.4 ps to +523.5 ps, 37 cells
-on the worst path). The ten worst hold endpoints at BC are the bank macro
-addresses of ``cit_gbuf`` (+7.5 ps), as in the part alone.
+``cit_kvq`` and ``cit_stmu`` were not ready in time for the top level, so
+the block was linked with both left open (``SYN_LINK_OPEN="cit_kvq
+cit_stmu"``), and no path into or out of them is timed there. With the four
+core models no setup endpoint fails at WC. The ten worst setup endpoints are
+the zero threshold inputs of the four cores, from the register
+``u_cmd/u_regs.cmd_core_zero_threshold`` (+156.6 ps for bit 11, +212.7 ps
+for bit 15 and +273.4 ps for bit 2). Inside each core that input fans out to
+the 17 exponent units of ``cit_rfu``, so the model's setup time on the pin
+is most of the path. It must be checked after placement. The ten worst hold
+endpoints at BC are the bank macro addresses of ``cit_gbuf`` (+7.5 ps), as
+in the part alone. The core's own worst paths are those of the core run
+above.
 
 The paths between units that no part run saw:
 
@@ -754,100 +770,99 @@ The paths between units that no part run saw:
    * - Path
      - Setup WC (ps)
      - Hold BC (ps)
-     - Target
-   * - ``cit_stmu`` addresses and requests into ``cit_dma``
-     - at least +1,272.3, the worst path through the inputs of ``cit_dma``
-       with the core models (+1,396.2 without them)
-     - at least +59.6
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
-   * - ``cit_cmd`` drain flags through the tile manager's alloc request into
-       the registered ``gbuf_stmu_alloc_ready``
-     - +593.8 (+737.9 without the core models)
-     - +47.9 (grant ready into the grant register)
-     - same
-   * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
-     - +601.5
-     - +50.9
-     - same
-   * - ``cit_gbuf`` to ``cit_stmu`` (``accept_enable`` into the residency
-       stage)
-     - +1,389.0
-     - +54.9
-     - same
-   * - QK/PV select flops of ``cit_fmcu`` into the first stage of the
-       8 x 128 lanes
-     - +942.9
-     - +38.7
+     - Run
+   * - the QK/PV operand select of ``cit_fmcu`` into the first stage of the 8 x
+       128 lanes
+     - +1,671.7 alone with the 500 ps input budget, and the worst path of the
+       linked FMCU (+847.9) lies inside a DPU
+     - +38.7 (``width_s1`` into a DPU's control register)
      - ``make synth UNIT=cit_fmcu``
-   * - every path out of ``cit_sas``, the QK/PV beat into the select of
-       ``cit_fmcu`` among them
-     - at least +1,201.0, the worst path out of ``cit_sas`` (from the
-       ``cmd_unit_drain`` port to ``cit_post``)
-     - at least +61.7 (``sas_fmcu_beat`` into the FMCU model)
+   * - ``cit_sas`` operands into ``cit_fmcu`` (``sas_fmcu_beat``)
+     - +2,000.3
+     - +60.7
      - ``make synth UNIT=cit_core``
-   * - FMCU results into ``cit_rfu``
-     - +1,166.0
-     - +118.4
+   * - ``cit_sas`` into ``cit_rfu`` (``sas_rfu_oprev``)
+     - +2,148.1
+     - +62.9
      - same
    * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
        address)
      - +1,296.1
-     - +112.9
+     - +113.7 (``rfu_sas_score_credit``)
+     - same
+   * - FMCU results into ``cit_rfu``
+     - +1,195.8
+     - +117.7
      - same
    * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
-     - +1,896.6 and +1,345.3
+     - +1,896.5 and +1,345.3
      - +121.2 and +50.3
      - same
    * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
      - +1,205.9
      - +36.7
      - same
-   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
-     - at least +1,389.0, the worst path out of ``cit_gbuf``
-     - at least +54.9
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
-   * - the zero threshold register of ``cit_cmd`` into the four cores
-     - +155.3, the worst path of the block outside ``cit_sas``
-     - +48.7 or more
+   * - ``cit_post`` block ready into ``cit_sas``
+     - +2,093.3
+     - +118.1
      - same
-
-The ``BETWEEN`` lines of this run list only the pairs starting at
-``cit_cmd``, so the crossings above are taken from the ``CROSSING`` lines.
+   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
+       (``gbuf_core_rdata``)
+     - at least +2,002.3, the worst path from ``cit_gbuf`` into the core models
+       (``gbuf_core_dec_ready``)
+     - +42.2
+     - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``
+   * - the zero threshold register of ``cit_cmd`` into the four cores
+     - +156.6, the worst path of the block
+     - +73.7 or more
+     - same
+   * - the cores' decrements into the slot allocator of ``cit_gbuf``
+     - +1,484.0
+     - +169.0
+     - same
+   * - the cores' write beats into ``cit_dma``
+     - +1,307.3
+     - +59.0 or more
+     - same
+   * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
+     - +517.0
+     - +50.9
+     - same
+   * - ``cit_gbuf`` ready into ``cit_dma``
+     - +1,900.8
+     - +60.7
+     - same
+   * - ``cit_stmu`` address pipeline into ``cit_gbuf`` and ``cit_dma``
+     - not timed, ``cit_stmu`` was not synthesized on this RTL
+     - not timed
+     - none
+   * - every path into or out of ``cit_kvq``
+     - not timed at the top level
+     - not timed
+     - none
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-One Yosys run at a time was allowed on this machine, and ``cit_post`` alone
-took 52 minutes. The following were not run or did not finish by 17:00:
+One Yosys run at a time was allowed, and under this load the DPU alone took
+39 minutes. The following were not run or did not finish by 22:00:
 
 .. list-table::
    :header-rows: 1
 
    * - Part or run
      - State
-   * - ``cit_kvq`` on this RTL
-     - not run, so the linked ``cit_top`` leaves it a black box
-       (``SYN_LINK_OPEN=cit_kvq``) and no path into or out of it is timed
+   * - ``cit_kvq``
+     - synthesis started again at 20:48 and still running at the time of
+       writing, so the top-level link leaves it open
+   * - ``cit_stmu`` at 30 KV slots, both builds
+     - not run, so the top-level link leaves it open and its address
+       pipeline into ``cit_gbuf`` and ``cit_dma`` is not timed
    * - every part of the minimal build (``cit_rfu_rfe``, ``cit_rfu``,
        ``cit_post``, ``cit_cmd``, ``cit_stmu``, ``cit_core``, ``cit_top``)
      - not run, so ``make synth UNIT=cit_top SYN_BUILD=minimal`` has not run
-   * - ``make synth UNIT=cit_rfu`` and its model on the fixed ``cit_rfu``
-     - not run. The linked core uses the model of the RTL before the fix,
-       whose port timing the fix does not touch
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq``
-     - its summary and crossings were read at 17:05, the ten worst paths
-       and the ``BETWEEN`` lines were not
-   * - the parts of the rotation, V middles and FMCU latency 14 changes
-     - on this release's RTL of those units, before their final merge:
-       ``cit_sas`` (128,185 cells and 148 macros, -58.2 ps at WC, 1,000 or
-       more failing endpoints on the same V-scale path) and ``cit_pquant``
-       (30,290 cells and 8 macros, +1,242.5 ps) finished, and so did
-       ``cit_fmcu_dpu`` at 17:04 (90,166 cells, +557.4 ps at WC, no failing
-       endpoint, 12 min 26 s). ``cit_fmcu``, ``cit_kvq`` and every link of
-       that RTL were not started. ``NUM_KV_SLOTS`` went to 30 with the V
-       middles, which changes the ports and slot logic of ``cit_gbuf`` and
-       ``cit_stmu``, so these two parts and ``cit_top`` must also be
-       synthesized again
+   * - ``make synth UNIT=cit_top`` with no part left open
+     - not run, because ``cit_stmu`` is missing
    * - ``make place UNIT=cit_gbuf`` on the current RTL
      - stopped after 90 minutes, 55 of them in timing-driven global
        placement (overflow 0.30), to free its 4.3 GB for the linked runs when
