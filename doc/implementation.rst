@@ -460,15 +460,13 @@ macro counts of its own linked run beside its Liberty files, and a run that
 reads the model adds them to its total. OpenSTA reads its script as it runs,
 so every run works on its own copy of ``syn/link.tcl``.
 
-A part output that drives a part input on the same net is a single wire arc
-in OpenSTA, and a path advances past only one ``-through`` point per arc. A
-search through the output pins of one part and then the input pins of the
-other therefore finds nothing where the two are joined directly, and the
-``BETWEEN`` lines of the earlier runs missed most pairs, such as
-``cit_pquant`` into the P buffer of ``cit_sas``. The inputs that a part
-drives directly are now found by net and searched on their own, and parts
-joined through logic of their parent are still searched through both sets
-of pins.
+Where a part output drives a part input on the same net, which OpenSTA
+times as a single wire arc, a search through the output pins of one part
+and then the input pins of the other found no path. The ``BETWEEN`` lines of
+the earlier runs therefore missed most pairs, such as ``cit_pquant`` into
+the P buffer of ``cit_sas``. The inputs that a part drives directly are now
+found by net and searched on their own, and parts joined through logic of
+their parent are still searched through both sets of pins.
 
 The timing is taken before placement, and three things follow from that:
 
@@ -723,9 +721,9 @@ table include the cells inside the models.
 The times include writing the models, which took most of the ``cit_rfu``
 and ``cit_post`` runs.
 
-The FMCU's worst path is inside each DPU, from the control register
-``u_dpu/control_q[23]`` through 36 cells into the first adder stage of the V
-middle term (``u_first_b.magnitude_s1[25]``), at +847.9 ps. The QK/PV
+The FMCU's worst path is inside each DPU, from the stage control register
+(``u_dpu/control_q``) through 36 cells into the first stage of an adder of
+the group terms (``u_first_b.magnitude_s1[25]``), at +847.9 ps. The QK/PV
 operand select into the first stage of the 8 x 128 lanes keeps more than
 that. With the 500 ps input budget it keeps +1,671.7 ps in the part alone
 (``sas_fmcu_beat_valid`` into ``g_dpu[0].narrow_s1``, nine cells), and
