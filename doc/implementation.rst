@@ -501,8 +501,9 @@ memory of the machine between 0 and 12 GB, so Yosys got a third to a half of
 a core, and its times below are wall clock under that load. Memory is the
 peak resident size of Yosys.
 
-``cit_sas`` was taken from the head of its timing fix, commit 06904f9, whose
-V and K buffer writes are registered one cycle ahead of the arrays. The same
+``cit_sas`` was taken from its timing fix, commit 06904f9, which was still
+the head of that work at 21:16. Its V and K buffer writes are registered one
+cycle ahead of the arrays. The same
 commit rounds the FMCU term and the V middle products through one FP32
 package function, and that change is not in the ``cit_fmcu_dpu`` timed here,
 which is the one of this release. ``cit_sas`` of this release was timed on
