@@ -654,10 +654,14 @@ linked block that port is a flop of ``cit_dma``, which arrives well before
 the 500 ps of the budget (below).
 
 ``cit_kvq`` was synthesized whole for the first time, with its multipliers
-and reciprocal as parts as the flow defines them. The first run stopped
-after 20 minutes at the flow's check of inferred memories, on the packer's
-write queue (see the list above), and was started again with the raised
-limit.
+and reciprocal as parts as the flow defines them (``make synth-part
+UNIT=cit_kvq``). The first run stopped after 20 minutes at the flow's check
+of inferred memories, on the packer's write queue (see the list above). The
+second run, started at 20:48 with the raised limit, passed that check and
+had spent more than 30 minutes in ABC's technology mapping, with Yosys at
+2.2 GB, when it was stopped at the deadline. The unit
+therefore has no netlist and no timing yet, and the run does not tell
+whether it would have to be split into parts the way ``cit_rfu`` was.
 
 Linked runs
 ~~~~~~~~~~~
@@ -852,8 +856,8 @@ One Yosys run at a time was allowed, and under this load the DPU alone took
    * - Part or run
      - State
    * - ``cit_kvq``
-     - synthesis started again at 20:48 and still running at the time of
-       writing, so the top-level link leaves it open
+     - stopped in technology mapping at the deadline (above), so the
+       top-level link leaves it open and no path into or out of it is timed
    * - ``cit_stmu`` at 30 KV slots, both builds
      - not run, so the top-level link leaves it open and its address
        pipeline into ``cit_gbuf`` and ``cit_dma`` is not timed
