@@ -496,7 +496,7 @@ Runs
 
 The runs below read the RTL of this release (commit 1738f7e) in the default
 build, between 19:04 and 22:00 on 21 December, one Yosys run at a time with
-``SYN_CORES=3``. The load average stayed between 25 and 35 and the free
+``SYN_CORES=3``. The load average stayed between 13 and 35 and the free
 memory of the machine between 0 and 12 GB, so Yosys got a third to a half of
 a core, and its times below are wall clock under that load. Memory is the
 peak resident size of Yosys.
