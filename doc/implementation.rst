@@ -628,6 +628,13 @@ generator reads the slot base, which the 432-word KV slot moves.
      - +1,096.7
      - +36.2
      - 13 min 29 s, 0.8 GB
+   * - ``cit_kvq``
+     - 756,705 and 17 macros
+     - -830.4
+     - +47.7
+     - +879.4
+     - -2.0
+     - 57 min 46 s, 2.6 GB
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
@@ -638,8 +645,8 @@ generator reads the slot base, which the 432-word KV slot moves.
 
 ``make synth-part UNIT=<part>`` gives each row. A part timed alone sees
 every input 500 ps after the clock edge, so its figures are the port
-budget's and not the block's. Only ``cit_sas`` of this release fails on its
-own, by 58.2 ps at 1,000 endpoints or more on the V-scale stores, as before.
+budget's and not the block's. ``cit_kvq`` fails on its own (below), and so
+does ``cit_sas`` of this release, by 58.2 ps at 1,000 endpoints or more on the V-scale stores, as before.
 At 06904f9 it meets timing by 25.4 ps. Its worst path now runs from the P
 buffer read row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a
 single INVx1 that drives 57 pins (280 fF, 1,810 ps) into the next-operation
@@ -657,11 +664,23 @@ the 500 ps of the budget (below).
 and reciprocal as parts as the flow defines them (``make synth-part
 UNIT=cit_kvq``). The first run stopped after 20 minutes at the flow's check
 of inferred memories, on the packer's write queue (see the list above). The
-second run, started at 20:48 with the raised limit, passed that check and
-had spent more than 30 minutes in ABC's technology mapping, with Yosys at
-2.2 GB, when it was stopped at the deadline. The unit
-therefore has no netlist and no timing yet, and the run does not tell
-whether it would have to be split into parts the way ``cit_rfu`` was.
+second run, with the raised limit, took 57 minutes 46 seconds at 2.6 GB, so
+the unit fits one Yosys run and was not split. It has 756,705 cells and 17
+macros and fails on its own:
+
+* Setup at WC misses by up to 830.4 ps at 73 endpoints. The worst path
+  starts at the read unit's mask entry ``u_read.mask_push_entry[30]`` and
+  ends at the rotation's side register ``u_rotate.side_q[4]`` through 73
+  cells. The rotation's ``fill_exponent_q`` (14 endpoints),
+  ``leave_exponent_q`` (8) and ``side_q`` (8) miss by up to 830.4 ps, and
+  the first stage of the lane subtractors
+  ``u_quant.u_lane.g_sub[*].u_sub.magnitude_s1`` (43 endpoints) by up to
+  78.2 ps.
+* Hold at BC misses by 2.0 ps at the data pins of the match unit's data
+  queue RAM (``u_match.u_data_queue.u_ram``), the same Liberty arc as in
+  ``cit_rfu`` and left to hold repair after clock-tree synthesis.
+
+The RTL is not changed here.
 
 Linked runs
 ~~~~~~~~~~~
@@ -855,9 +874,6 @@ One Yosys run at a time was allowed, and under this load the DPU alone took
 
    * - Part or run
      - State
-   * - ``cit_kvq``
-     - stopped in technology mapping at the deadline (above), so the
-       top-level link leaves it open and no path into or out of it is timed
    * - ``cit_stmu`` at 30 KV slots, both builds
      - not run, so the top-level link leaves it open and its address
        pipeline into ``cit_gbuf`` and ``cit_dma`` is not timed
