@@ -677,7 +677,7 @@ macros and fails on its own:
   ``u_quant.u_lane.g_sub[*].u_sub.magnitude_s1`` (43 endpoints) by up to
   78.2 ps.
 * Hold at BC misses by 2.0 ps at the data pins of the match unit's data
-  queue RAM (``u_match.u_data_queue.u_ram``), the same Liberty arc as in
+  queue RAM (``u_match.u_data_queue.u_ram``), the same kind of arc as in
   ``cit_rfu`` and left to hold repair after clock-tree synthesis.
 
 The RTL is not changed here.
@@ -741,6 +741,13 @@ table include the cells inside the models.
      - +1,369.5
      - +7.5
      - 4 min 8 s, 1.3 GB
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``, four core models
+     - 11,259,240 and 833 macros
+     - -830.4
+     - +47.7
+     - +879.4
+     - -2.0
+     - started 21:48, summary read at 21:53
 
 The times include writing the models, which took most of the ``cit_rfu``
 and ``cit_post`` runs.
@@ -771,8 +778,8 @@ endpoints at WC are the ``cit_sas`` paths of the part alone, into
 endpoints at BC are the data pins of the ``u_wait_data`` RAM of
 ``cit_pquant`` (+2.4 ps), as in the part alone.
 
-``cit_kvq`` and ``cit_stmu`` were not ready in time for the top level, so
-the block was linked with both left open (``SYN_LINK_OPEN="cit_kvq
+``cit_kvq`` finished too late for the first top-level link, so the block
+was first linked with ``cit_kvq`` and ``cit_stmu`` left open (``SYN_LINK_OPEN="cit_kvq
 cit_stmu"``), and no path into or out of them is timed there. With the four
 core models no setup endpoint fails at WC. The ten worst setup endpoints are
 the zero threshold inputs of the four cores, from the register
@@ -783,6 +790,14 @@ is most of the path. It must be checked after placement. The ten worst hold
 endpoints at BC are the bank macro addresses of ``cit_gbuf`` (+7.5 ps), as
 in the part alone. The core's own worst paths are those of the core run
 above.
+
+Linked again with ``cit_kvq`` (``SYN_LINK_OPEN=cit_stmu``), the block's
+worst setup and hold paths are those of ``cit_kvq`` alone (-830.4 ps at WC,
+-2.0 ps at BC). By 21:53 that run had given its summary and the first
+crossings of ``cit_kvq``: its packer's write queue into the crossbar queue
+of ``cit_gbuf`` keeps +1,179.6 ps, and the crossbar ready into the
+quantizer's decrement queue +1,799.1 ps. Its ten worst paths and the other
+crossings were not read before the deadline.
 
 The paths between units that no part run saw:
 
@@ -858,10 +873,14 @@ The paths between units that no part run saw:
      - not timed, ``cit_stmu`` was not synthesized on this RTL
      - not timed
      - none
-   * - every path into or out of ``cit_kvq``
-     - not timed at the top level
-     - not timed
-     - none
+   * - ``cit_kvq`` packer writes into the crossbar queue of ``cit_gbuf``
+     - +1,179.6
+     - not read
+     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
+   * - ``cit_gbuf`` ready into the decrement queue of ``cit_kvq``
+     - +1,799.1
+     - not read
+     - same
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
@@ -882,6 +901,8 @@ One Yosys run at a time was allowed, and under this load the DPU alone took
      - not run, so ``make synth UNIT=cit_top SYN_BUILD=minimal`` has not run
    * - ``make synth UNIT=cit_top`` with no part left open
      - not run, because ``cit_stmu`` is missing
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
+     - summary and the first crossings read at 21:53, the rest not
    * - ``make place UNIT=cit_gbuf`` on the current RTL
      - stopped after 90 minutes, 55 of them in timing-driven global
        placement (overflow 0.30), to free its 4.3 GB for the linked runs when
