@@ -646,13 +646,14 @@ generator reads the slot base, which the 432-word KV slot moves.
 ``make synth-part UNIT=<part>`` gives each row. A part timed alone sees
 every input 500 ps after the clock edge, so its figures are the port
 budget's and not the block's. ``cit_kvq`` fails on its own (below), and so
-does ``cit_sas`` of this release, by 58.2 ps at 1,000 endpoints or more on the V-scale stores, as before.
-At 06904f9 it meets timing by 25.4 ps. Its worst path now runs from the P
-buffer read row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a
-single INVx1 that drives 57 pins (280 fF, 1,810 ps) into the next-operation
-register ``u_issue.next_op_q[106]``, three cells in all. Placement will
-buffer that net, but the path keeps only 1% of the period and must be
-checked again after placement.
+does ``cit_sas`` of this release, by 58.2 ps at 1,000 endpoints or more on
+the V-scale stores, as before. At 06904f9 it meets timing by 25.4 ps. Its
+worst path now runs from the P buffer read row group
+``u_issue.issue_pbuf_rd_row_group[0]`` through a single INVx1 that drives 57
+pins (280 fF, 1,810 ps) into the next-operation register
+``u_issue.next_op_q[106]``, three cells in all. Placement will buffer that
+net, but the path keeps only 1% of the period and must be checked again
+after placement.
 
 ``cit_cmd`` keeps +117.7 ps alone, less than the +202.1 ps of the earlier
 RTL. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds into the
@@ -778,18 +779,18 @@ endpoints at WC are the ``cit_sas`` paths of the part alone, into
 endpoints at BC are the data pins of the ``u_wait_data`` RAM of
 ``cit_pquant`` (+2.4 ps), as in the part alone.
 
-``cit_kvq`` finished too late for the first top-level link, so the block
-was first linked with ``cit_kvq`` and ``cit_stmu`` left open (``SYN_LINK_OPEN="cit_kvq
-cit_stmu"``), and no path into or out of them is timed there. With the four
-core models no setup endpoint fails at WC. The ten worst setup endpoints are
-the zero threshold inputs of the four cores, from the register
-``u_cmd/u_regs.cmd_core_zero_threshold`` (+156.6 ps for bit 11, +212.7 ps
-for bit 15 and +273.4 ps for bit 2). Inside each core that input fans out to
-the 17 exponent units of ``cit_rfu``, so the model's setup time on the pin
-is most of the path. It must be checked after placement. The ten worst hold
-endpoints at BC are the bank macro addresses of ``cit_gbuf`` (+7.5 ps), as
-in the part alone. The core's own worst paths are those of the core run
-above.
+``cit_kvq`` finished too late for the first top-level link, so the block was
+first linked with ``cit_kvq`` and ``cit_stmu`` left open
+(``SYN_LINK_OPEN="cit_kvq cit_stmu"``), and no path into or out of them is
+timed there. With the four core models no setup endpoint fails at WC. The
+ten worst setup endpoints are the zero threshold inputs of the four cores,
+from the register ``u_cmd/u_regs.cmd_core_zero_threshold`` (+156.6 ps for
+bit 11, +212.7 ps for bit 15 and +273.4 ps for bit 2). Inside each core that
+input fans out to the 17 exponent units of ``cit_rfu``, so the model's setup
+time on the pin is most of the path. It must be checked after placement. The
+ten worst hold endpoints at BC are the bank macro addresses of ``cit_gbuf``
+(+7.5 ps), as in the part alone. The core's own worst paths are those of the
+core run above.
 
 Linked again with ``cit_kvq`` (``SYN_LINK_OPEN=cit_stmu``), the block's
 worst setup and hold paths are those of ``cit_kvq`` alone (-830.4 ps at WC,
