@@ -748,7 +748,7 @@ table include the cells inside the models.
      - +47.7
      - +879.4
      - -2.0
-     - started 21:48, summary read at 21:53
+     - stopped at 21:57, after its summary
 
 The times include writing the models, which took most of the ``cit_rfu``
 and ``cit_post`` runs.
@@ -903,7 +903,10 @@ One Yosys run at a time was allowed, and under this load the DPU alone took
    * - ``make synth UNIT=cit_top`` with no part left open
      - not run, because ``cit_stmu`` is missing
    * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
-     - summary and the first crossings read at 21:53, the rest not
+     - stopped at the deadline (21:57) while it searched the crossings,
+       after its summary and the crossings of ``cit_gbuf`` and of the
+       multipliers and reciprocals, so its ten worst paths, the
+       ``BETWEEN`` lines and its failing endpoints were not written
    * - ``make place UNIT=cit_gbuf`` on the current RTL
      - stopped after 90 minutes, 55 of them in timing-driven global
        placement (overflow 0.30), to free its 4.3 GB for the linked runs when
