@@ -7,6 +7,12 @@ SYN_BUILD  ?= default
 SYN_CORES  ?= 2
 
 SYN_DIR    := $(CURDIR)/syn
+
+# The flow stops on any inferred memory above SYNTH_MEMORY_MAX_BITS, to catch a RAM that
+# should have been a macro. Every RAM here sits behind a wrapper, so what Yosys still infers
+# is a FIFO or a small store kept as flops, and the write queue of the quantizer's packer
+# (16 x 274 bits) is above the flow's default of 4,096.
+SYN_MEMORY_MAX_BITS ?= 8192
 SYN_FLIST   = $(FLIST_$(SYN_BUILD))
 SYN_WORK    = $(abspath $(BUILD))/syn/$(UNIT)_$(SYN_BUILD)
 
@@ -27,6 +33,7 @@ SYN_FLOW = cd $(SYN_WORK) && env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-direc
   VERILOG_FILES="$(SYN_SOURCES)" \
   VERILOG_TOP_PARAMS="$(SYN_PARAMS)" \
   NUM_CORES=$(SYN_CORES) \
+  SYNTH_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
   $(if $(CORE_UTILIZATION),CORE_UTILIZATION=$(CORE_UTILIZATION)) \
   $(if $(SYNTH_HIERARCHICAL),SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL))
 
@@ -124,6 +131,7 @@ SYN_PART_FLOW = cd $(@D) && env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-direct
     $(wildcard rtl/*_pkg.sv)))" \
   VERILOG_TOP_PARAMS="$(call syn_params,$(*F),$(if $(filter common,$(*D)),default,$(*D)))" \
   SYNTH_BLACKBOXES="$(SYN_PARTS_$(*F))" \
+  SYNTH_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
   NUM_CORES=$(SYN_CORES)
 
 $(SYN_PARTS_DIR)/%/netlist.v:
@@ -139,8 +147,10 @@ $(SYN_PARTS_DIR)/%/linked.v: $(SYN_PARTS_DIR)/%/netlist.v
 	awk '/^  [A-Za-z_0-9]+ #\($$/ { sub(/ #\($$/, ""); name = $$0; skip = 1; next } \
 	  skip && /^  \) / { sub(/^  \)/, name); skip = 0 } !skip' $< > $@
 
+# OpenSTA reads its script as it runs, so each run takes a copy.
 $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
-	$(SYN_PART_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_DIR)/link.tcl \
+	cp $(SYN_DIR)/link.tcl $(@D)/link.tcl
+	$(SYN_PART_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(@D)/link.tcl \
 	  RUN_LOG_NAME_STEM=part SYN_NETLISTS=$< SYN_PARTS=$(*F) SYN_BLACK_BOXES="$(SYN_PARTS_$(*F))" \
 	  > $@.tmp 2>&1
 	@grep -q 'SUMMARY setup_WC' $@.tmp
@@ -152,7 +162,8 @@ $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
 $(SYN_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
     $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log)
 	@mkdir -p $(SYN_WORK)
-	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_DIR)/link.tcl \
+	cp $(SYN_DIR)/link.tcl $(SYN_WORK)/link.tcl
+	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_WORK)/link.tcl \
 	  RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
 	  SYN_BLACK_BOXES="$(SYN_LINK_OPEN)" \
 	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(SYN_MODELS_DIR)/$(UNIT))" \
