@@ -50,6 +50,50 @@ def read_route(logs, results):
     return int(data["detailedroute__route__net"]), unrouted
 
 
+def read_port_delays(results, unit):
+    # Every port but a clock needs its own minimum and maximum delay in the final constraints.
+    netlist = results / "6_final.v"
+    constraints = results / "6_final.sdc"
+    for path in (netlist, constraints):
+        if not path.is_file():
+            raise ReportError(f"missing {path}")
+    lines = iter(netlist.read_text().splitlines())
+    for line in lines:
+        if line.startswith(f"module {unit} ("):
+            break
+    for line in lines:
+        if line.rstrip().endswith(");"):
+            break
+    ports = {}
+    for line in lines:
+        declaration = re.match(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$", line)
+        if not declaration:
+            if line.strip():
+                break
+            continue
+        direction, msb, lsb, name = declaration.groups()
+        if msb:
+            low, high = sorted((int(msb), int(lsb)))
+            for bit in range(low, high + 1):
+                ports[f"{name}[{bit}]"] = direction
+        else:
+            ports[name] = direction
+    if not ports:
+        raise ReportError(f"no ports in {netlist.name}")
+    clocks = set()
+    delays = {}
+    for line in constraints.read_text().splitlines():
+        clock = re.match(r"^create_clock .*\[get_ports \{(\S+)\}\]$", line)
+        if clock:
+            clocks.add(clock.group(1))
+        delay = re.match(r"^set_(input|output)_delay .* -(min|max) .*\[get_ports \{(\S+)\}\]$", line)
+        if delay:
+            delays.setdefault(delay.group(3), set()).add((delay.group(1), delay.group(2)))
+    timed = [port for port in ports if port not in clocks]
+    complete = sum(1 for port in timed if delays.get(port, set()) >= {(ports[port], "min"), (ports[port], "max")})
+    return complete, len(timed)
+
+
 def read_cost(logs):
     # Every finished step log ends with the elapsed time and peak memory of its tool.
     seconds = 0.0
@@ -111,6 +155,7 @@ def evaluate(work, run):
         summary = read_summary(folder / "pnr_timing.log")
         nets, unrouted = read_route(logs, results)
         drc = count_drc(reports / "5_route_drc.rpt")
+        delayed, ports = read_port_delays(results, unit)
         seconds, peak_kb = read_cost(logs)
     except (ReportError, ValueError, OSError) as error:
         row["error"] = str(error)
@@ -120,12 +165,13 @@ def evaluate(work, run):
         nets=nets,
         unrouted=unrouted,
         drc=drc,
+        ports=f"{delayed}/{ports}",
         wns=summary["setup_WC"],
         whs=summary["hold_BC"],
         minutes=seconds / 60,
         memory_gb=peak_kb / 1e6,
     )
-    checks = [unrouted == 0, drc == 0] + [summary[key] >= 0 for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")]
+    checks = [unrouted == 0, drc == 0, delayed == ports] + [summary[key] >= 0 for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")]
     row["pass"] = all(checks)
     return row
 
@@ -137,19 +183,19 @@ def main():
     args = parser.parse_args()
 
     rows = [evaluate(args.work, run) for run in args.runs]
-    header = ("unit", "build", "size", "cells at synthesis", "routed/unrouted", "DRC", "WNS WC (ps)", "WHS BC (ps)",
+    header = ("unit", "build", "size", "cells at synthesis", "routed/unrouted", "DRC", "port delays", "WNS WC (ps)", "WHS BC (ps)",
               "time (min)", "memory (GB)", "result")
     lines = [header]
     for row in rows:
         if "error" in row:
             cost = [f"{row['minutes']:.0f}", f"{row['memory_gb']:.1f}"] if "minutes" in row else ["-", "-"]
             cells = str(row.get("synth_cells", "-"))
-            lines.append((row["unit"], row["build"], row["size"], cells, "-", "-", "-", "-", *cost,
+            lines.append((row["unit"], row["build"], row["size"], cells, "-", "-", "-", "-", "-", *cost,
                           "FAIL: " + row["error"]))
             continue
         cells = f"{row['synth_cells']}" + (f" + {row['macros']} macros" if row["macros"] else "")
         lines.append((row["unit"], row["build"], row["size"], cells, f"{row['nets']}/{row['unrouted']}",
-                      str(row["drc"]), f"{row['wns']:+.1f}", f"{row['whs']:+.1f}", f"{row['minutes']:.0f}",
+                      str(row["drc"]), row["ports"], f"{row['wns']:+.1f}", f"{row['whs']:+.1f}", f"{row['minutes']:.0f}",
                       f"{row['memory_gb']:.1f}", "pass" if row["pass"] else "FAIL"))
     widths = [max(len(line[column]) for line in lines) for column in range(len(header))]
     for line in lines:

@@ -1,26 +1,29 @@
 # LAYOUT
 # Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part that is laid out in place of a
-# unit past 40,000 cells. The sizes of the units are fixed by cit_pkg, and no unit has a
-# parameter that reduces them (Implementation, Layout). Units whose RTL is stable come first,
-# so that a partial run covers the most units.
+# unit past 40,000 cells (Implementation, Layout). cit_rfu_rowsum is itself past 40,000
+# cells and is covered by its adders and multiplier, cit_fp32_add and cit_fp32_mul. Units
+# whose RTL is stable come first, so that a partial run covers the most units.
 PNR_RUNS ?= \
   cit_dma@default \
   cit_rfu_rfe@default@cit_rfu \
-  cit_recip@default@cit_pquant \
-  cit_rfu_rfe@minimal@cit_rfu \
   cit_fp32_add@default@cit_fmcu_dpu \
   cit_fp32_mul@default@cit_pquant \
-  cit_rfu_rowsum@default@cit_rfu \
+  cit_recip@default@cit_pquant \
   cit_post_scale@default@cit_post \
   cit_post_recip@default@cit_post \
+  cit_rfu_rfe@minimal@cit_rfu \
+  cit_gbuf_slots@default@cit_gbuf \
+  cit_gbuf_bank@default@cit_gbuf \
+  cit_kvq_lane@default@cit_kvq \
   cit_sas@default \
   cit_cmd@default \
   cit_cmd@minimal \
   cit_stmu@default \
-  cit_stmu@minimal \
-  cit_kvq@default \
-  cit_gbuf_bank@default@cit_gbuf \
-  cit_gbuf_slots@default@cit_gbuf
+  cit_stmu@minimal
+
+# The lanes of cit_kvq_lane are identical, and 16 of them are past 40,000 cells, so the
+# part is laid out with 4.
+PNR_PARAMS_cit_kvq_lane = LANE_COUNT 4
 
 PNR_TABLE   = $(PYTHON) $(SYN_DIR)/pnr_table.py --work $(abspath $(BUILD))/syn
 PNR_ONE     = $(filter command line,$(origin UNIT))
@@ -31,7 +34,8 @@ SYN_UNIT_OPTIONS = $(shell sed -n 's/^ *parameter bit \(HAS_[A-Z0-9]*\).*/\1/p' 
 SYN_UNIT_PARAMS  = $(foreach option,$(SYN_UNIT_OPTIONS),$(option) $(if $(filter minimal,$(SYN_BUILD)),0,1))
 
 ifneq ($(UNIT),cit_top)
-pnr-unit gate-netlist: SYN_PARAMS = $(SYN_UNIT_PARAMS)
+gate-netlist: SYN_PARAMS = $(SYN_UNIT_PARAMS)
+pnr-unit: SYN_PARAMS = $(SYN_UNIT_PARAMS) $(PNR_PARAMS_$(UNIT))
 endif
 
 .PHONY: pnr pnr-unit pnr-all pnr-table
@@ -54,8 +58,15 @@ pnr-all:
 pnr-table:
 	$(PNR_TABLE) $(if $(PNR_ONE),$(PNR_RUN_ONE),$(PNR_RUNS))
 
+# The detailed router of cit_dma held 9.9 GB with three threads, so the route step of a unit
+# listed here runs with the threads given.
+PNR_ROUTE_CORES_cit_dma = 2
+PNR_ROUTE_CORES ?= $(or $(PNR_ROUTE_CORES_$(UNIT)),$(SYN_CORES))
+
 pnr-unit:
 	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) grt
+	$(SYN_FLOW) NUM_CORES=$(PNR_ROUTE_CORES) route
 	$(SYN_FLOW) finish
 	$(call SYN_REPORT,final) > $(SYN_WORK)/pnr_timing.log 2>&1
 	@grep '^SUMMARY' $(SYN_WORK)/pnr_timing.log | sed 's/^SUMMARY /$(UNIT) pnr: /' | tee $(SYN_WORK)/pnr_summary.txt
