@@ -1038,14 +1038,21 @@ the flow.
    make pnr-table                                 # table of the runs already made
 
 A run passes when every net is routed, the router reports no DRC violation,
-and neither setup nor hold slack is negative at WC or at BC, at 2,500 ps with
-the port delays of Constraints. ``syn/pnr_table.py`` reads each run folder:
+every port but the clock has its own minimum and maximum delay, and neither
+setup nor hold slack is negative at WC or at BC, at 2,500 ps with the port
+delays of Constraints. ``syn/pnr_table.py`` reads each run folder:
 the ``SUMMARY`` lines of ``pnr_timing.log`` (the report of the final stage with
 extracted parasitics and propagated clocks), ``5_route_drc.rpt``, the net
-count and the unrouted nets of the detailed route, and the elapsed time and
+count and the unrouted nets of the detailed route, the port delays of
+``6_final.sdc`` against the ports of ``6_final.v``, and the elapsed time and
 peak memory of every step log. A missing report or a ``SUMMARY`` line it cannot
 read fails the row. A run without a final report is listed with the step where
 it stopped and that step's first error.
+
+``pnr-unit`` runs the flow to global route, then detailed route, then the
+rest, so that the router can be given fewer threads than the other steps
+(``PNR_ROUTE_CORES``, by default ``SYN_CORES``). Fewer threads did not lower
+the memory of the router on ``cit_dma`` (Results), so no unit sets it.
 
 Sizes
 ~~~~~
@@ -1065,41 +1072,45 @@ with the option set to 0 for the minimal build.
      - Cells at synthesis
      - Laid out as
    * - ``cit_dma``
-     - 31,051
+     - 31,091
      - whole
    * - ``cit_rfu``
      - more than 249,000 (17 ``cit_rfu_rfe`` of 14,662, one of them in the
        rescale path)
-     - ``cit_rfu_rfe`` in both builds, ``cit_rfu_rowsum``
+     - ``cit_rfu_rfe`` in both builds. ``cit_rfu_rowsum`` is 45,207 cells
+       and is covered by its adders and scale multiplier (``cit_fp32_add``,
+       ``cit_fp32_mul``).
    * - ``cit_pquant``
-     - not measured, holds ``cit_recip`` (23,960) and two ``cit_fp32_mul``
+     - not measured, holds ``cit_recip`` (24,942) and two ``cit_fp32_mul``
        (4,845 each)
      - ``cit_recip``, ``cit_fp32_mul``
    * - ``cit_post``
-     - not measured, holds two ``cit_recip``
-     - ``cit_post_recip``, ``cit_post_scale`` (default build only, because
-       the minimal build removes it)
+     - 464,629 and 8 macros
+     - ``cit_post_recip``. ``cit_post_scale`` (default build only, because
+       the minimal build removes it) is 59,663 cells and is covered by its
+       ``cit_recip`` and two ``cit_fp32_mul``.
    * - ``cit_fmcu_dpu``
      - 69,682
      - ``cit_fp32_add``. The 128 lane multipliers and the sum tree are written
        in the unit itself, so it has no other part.
    * - ``cit_sas``
-     - not measured
-     - whole
+     - 79,990 and 148 macros
+     - whole, as listed in ``PNR_RUNS``. It is past 40,000 cells, and its
+       parts have not been chosen.
    * - ``cit_cmd``
      - 70,348
-     - whole, both builds, as listed in ``PNR_RUNS``. It is now past 40,000
-       cells and has not been laid out.
+     - whole, both builds, as listed in ``PNR_RUNS``. It is past 40,000
+       cells, and its parts have not been chosen.
    * - ``cit_stmu``
-     - not measured
-     - whole, both builds
+     - 150,273
+     - whole, both builds, as listed in ``PNR_RUNS``. It is past 40,000
+       cells, and its parts have not been chosen.
    * - ``cit_kvq``
      - not measured, ``cit_kvq_lane`` alone is 48,829
-     - whole. It is past 40,000 cells, and ``cit_kvq_lane`` can be laid out
-       with fewer lanes through its ``LANE_COUNT`` parameter once the unit's
-       RTL is settled.
+     - ``cit_kvq_lane`` with 4 of its 16 lanes (``LANE_COUNT``, set by
+       ``PNR_PARAMS_cit_kvq_lane``). The lanes are identical.
    * - ``cit_gbuf``
-     - 103,742 and 64 macros
+     - 115,498 and 64 macros
      - ``cit_gbuf_bank``, ``cit_gbuf_slots``. The crossbar cannot be placed
        alone (Global buffer).
 
@@ -1107,233 +1118,76 @@ Results
 ~~~~~~~
 
 The table is the output of ``make pnr-table`` at the deadline of this round,
-on 8 cores shared with other builds at a load average between 16 and 25. Each
-layout ran with ``SYN_CORES=3``, at most two at a time, in the order of
-``PNR_RUNS`` except as noted below. A run that was not started for lack of
-time is listed as not run. ``cit_cmd`` was synthesized for the gate-level
-check only.
+on 8 cores shared with other builds at a load average between 13 and 35 and
+with the free memory of the machine at times below 1 GB. Each layout ran with
+``SYN_CORES=3``, at most two at a time, and a second run was started only
+with at least 8 GB available. The rows of ``cit_rfu_rfe`` (default),
+``cit_fp32_add`` and ``cit_fp32_mul`` are the runs of the previous round,
+copied into the build folder, because none of their sources has changed
+since. ``cit_dma`` was run on its reset fix ("Reset-clean cit_dma"), which is
+not yet merged into this branch.
 
-.. list-table::
-   :header-rows: 1
+.. code-block:: text
 
-   * - Unit
-     - Build
-     - Size
-     - Cells at synthesis
-     - Nets routed, unrouted
-     - DRC
-     - WNS WC (ps)
-     - WHS BC (ps)
-     - Time (min)
-     - Memory (GB)
-     - Result
-   * - ``cit_dma``
-     - default
-     - whole
-     - 31,051
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 150
-     - 9.9
-     - missed, detailed route stopped out of memory, not run a second time for time
-   * - ``cit_rfu_rfe``
-     - default
-     - part of ``cit_rfu``
-     - 14,662
-     - 14,050, 0
-     - 0
-     - +427.6
-     - +40.4
-     - 135
-     - 5.1
-     - pass
-   * - ``cit_recip``
-     - default
-     - part of ``cit_pquant``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_rfu_rfe``
-     - minimal
-     - part of ``cit_rfu``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_fp32_add``
-     - default
-     - part of ``cit_fmcu_dpu``
-     - 2,508
-     - 2,507, 0
-     - 0
-     - +488.5
-     - +51.0
-     - 19
-     - 2.1
-     - pass
-   * - ``cit_fp32_mul``
-     - default
-     - part of ``cit_pquant``
-     - 4,845
-     - 4,664, 0
-     - 0
-     - +565.5
-     - +50.1
-     - 24
-     - 2.5
-     - pass
-   * - ``cit_rfu_rowsum``
-     - default
-     - part of ``cit_rfu``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_post_scale``
-     - default
-     - part of ``cit_post``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_post_recip``
-     - default
-     - part of ``cit_post``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_sas``
-     - default
-     - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_cmd``
-     - default
-     - whole
-     - 70,348
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_cmd``
-     - minimal
-     - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_stmu``
-     - default
-     - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_stmu``
-     - minimal
-     - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_kvq``
-     - default
-     - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_gbuf_bank``
-     - default
-     - part of ``cit_gbuf``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
-   * - ``cit_gbuf_slots``
-     - default
-     - part of ``cit_gbuf``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run, time
+   unit            build    size                  cells at synthesis  routed/unrouted  DRC  port delays  WNS WC (ps)  WHS BC (ps)  time (min)  memory (GB)  result
+   cit_dma         default  full                  31091               -                -    -            -            -            46          1.1          FAIL: no final report, stopped in 5_2_route
+   cit_rfu_rfe     default  part of cit_rfu       14662               14050/0          0    200/200      +427.6       +40.4        135         5.1          pass
+   cit_fp32_add    default  part of cit_fmcu_dpu  2508                2507/0           0    98/98        +488.5       +51.0        19          2.1          pass
+   cit_fp32_mul    default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
+   cit_recip       default  part of cit_pquant    24942               -                -    -            -            -            31          0.9          FAIL: no final report, stopped in 5_2_route
+   cit_post_recip  default  part of cit_post      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_rfu_rfe     minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_gbuf_slots  default  part of cit_gbuf      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_gbuf_bank   default  part of cit_gbuf      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_kvq_lane    default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd         minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu        default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu        minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
+   pnr: 3 of 15 runs pass
 
-``cit_rfu_rfe`` passes. It also keeps +53.8 ps of hold at WC and +1,556.1 ps
-of setup at BC, and the router needed five iterations (4,396, 601, 470, 11
-and 0 violations). The time and memory columns count the finished steps.
+``cit_recip`` (24,942 cells) passed the clock tree step with no hold
+violation. After global route it kept +755.1 ps of setup and +51.3 ps of
+hold as the worst over both corners, with no antenna violation. Its detailed
+route had 7,016 violations after the first iteration, 1,073 after the second
+and 1,049 after the third, and had not finished at the deadline.
 
-``cit_dma`` passed the clock tree step and global route. Its detailed route
-ended the first iteration after 37 minutes with 7,028 violations at 9.4 GB,
-and early in the second iteration the kernel stopped it (signal 9) at 9.9 GB,
-when the machine ran out of memory with the other builds. Its best figures
-are those after global route, +534.6 ps of setup and +40.1 ps of hold as the
-worst over both corners, with no antenna violation (below). A second attempt
-needs fewer router threads, and so less memory, and more than an hour, so it
-was not started.
+``cit_dma`` (31,091 cells) passed the clock tree step with no hold violation
+and no hold buffer. After global route it kept +449.2 ps of setup and
++40.7 ps of hold as the worst over both corners, with no antenna violation.
+Its detailed route ran with two threads. Memory did not follow the thread
+count. The first iteration reached 70% with 2,655 violations after 33
+minutes at 7.8 GB as reported by the router (8.3 GB resident), against
+7.8 GB at the same point with three threads in the previous round. The route
+needed at least two more full iterations, so it could not finish by the
+deadline, and it was stopped at 21:17 with 0.6 GB free on the machine. It is
+missed, with the figures after global route as its best. A detailed route of
+this unit needs about 9 GB whatever its thread count.
 
-The default ``cit_rfu_rfe`` took 135 minutes at this load, so ``cit_recip``
-(23,960 cells) and the minimal ``cit_rfu_rfe`` could not have finished in
-the time left and were not started. The next two runs, ``cit_fp32_add`` and
-``cit_fp32_mul``, were run in their place. ``cit_fp32_add`` passes with
-+104.9 ps of hold at WC and +1,318.9 ps of setup at BC, and ``cit_fp32_mul``
-with +102.1 ps of hold at WC and +1,358.5 ps of setup at BC.
+``cit_gbuf_bank`` (2,562 cells and 4 macros) stopped in the clock tree step
+with ``RSZ-0060``. The hold repair found 855 endpoints at the macro inputs,
+the worst -177.7 ps at BC on ``ce_in`` of
+``u_ram.g_macros.g_row[3].g_column[0].g_deep.u_macro``, inserted 1,195
+buffers and reached the resizer's limit. The same clock tree rebuilt from the
+placement shows why. The macro placer flips the four macros so that their
+clock pins sit on the bottom edge of the core, and after detailed placement
+the clock reaches that macro at 515.7 ps at BC, against 263.4 ps at the flop
+that drives ``ce_in``. Before detailed placement every hold path met
+(+30.3 ps). The likely fix is to place the macros by script with their clock
+pins towards the core, as for ``cit_gbuf``. It was not run a second time for
+time.
+
+``cit_rfu_rowsum`` (45,207 cells) and ``cit_post_scale`` (59,663 cells) are
+past 40,000 cells. Both runs were stopped in placement once synthesis had
+given their size, and both units are now covered by their parts (Sizes) and
+have left ``PNR_RUNS``. The detailed router held about 9 GB on ``cit_dma`` at
+31,091 cells, so neither would have fitted beside another run.
+
+``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_gbuf_slots``,
+``cit_kvq_lane`` and the whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were
+not run, for time. ``make place UNIT=cit_gbuf`` was not run either, so the
+-81.2 ps placed figure of the crossbar before its request queues stands.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -57,3 +57,16 @@ ifeq ($(DESIGN_NAME),cit_gbuf)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cit_gbuf_macros.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:0-360 -exclude right:0-360
 endif
+
+# GLOBAL BUFFER BANK FLOORPLAN
+# Without a fence the macro placer put the four macros of a bank against the bottom edge of
+# the core, flipped so that their clock pins lay on that edge. After detailed placement the
+# clock reached them 250 ps after the flops that drive them, and the hold repair ran out of
+# buffers. The fence keeps every macro 9 um inside the core, so that there are rows beside
+# the clock pins.
+ifeq ($(DESIGN_NAME),cit_gbuf_bank)
+export RTLMP_FENCE_LX = 10
+export RTLMP_FENCE_LY = 10
+export RTLMP_FENCE_UX = 161
+export RTLMP_FENCE_UY = 161
+endif

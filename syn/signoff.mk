@@ -1,15 +1,15 @@
 # LAYOUT
 # Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part that is laid out in place of a
-# unit past 40,000 cells (Implementation, Layout). cit_rfu_rowsum is itself past 40,000
-# cells and is covered by its adders and multiplier, cit_fp32_add and cit_fp32_mul. Units
-# whose RTL is stable come first, so that a partial run covers the most units.
+# unit past 40,000 cells (Implementation, Layout). cit_rfu_rowsum and cit_post_scale are
+# themselves past 40,000 cells and are covered by their parts, cit_fp32_add, cit_fp32_mul
+# and cit_recip. Units whose RTL is stable come first, so that a partial run covers the
+# most units.
 PNR_RUNS ?= \
   cit_dma@default \
   cit_rfu_rfe@default@cit_rfu \
   cit_fp32_add@default@cit_fmcu_dpu \
   cit_fp32_mul@default@cit_pquant \
   cit_recip@default@cit_pquant \
-  cit_post_scale@default@cit_post \
   cit_post_recip@default@cit_post \
   cit_rfu_rfe@minimal@cit_rfu \
   cit_gbuf_slots@default@cit_gbuf \
@@ -58,10 +58,10 @@ pnr-all:
 pnr-table:
 	$(PNR_TABLE) $(if $(PNR_ONE),$(PNR_RUN_ONE),$(PNR_RUNS))
 
-# The detailed router of cit_dma held 9.9 GB with three threads, so the route step of a unit
-# listed here runs with the threads given.
-PNR_ROUTE_CORES_cit_dma = 2
-PNR_ROUTE_CORES ?= $(or $(PNR_ROUTE_CORES_$(UNIT)),$(SYN_CORES))
+# The detailed route runs as a step of its own, so that it can be given fewer threads than
+# the rest (PNR_ROUTE_CORES). Two threads did not lower the 8 to 9 GB that the router of
+# cit_dma holds, so every unit routes with SYN_CORES threads unless told otherwise.
+PNR_ROUTE_CORES ?= $(SYN_CORES)
 
 pnr-unit:
 	@mkdir -p $(SYN_WORK)
