@@ -1134,24 +1134,24 @@ not yet merged into this branch.
    cit_rfu_rfe     default  part of cit_rfu       14662               14050/0          0    200/200      +427.6       +40.4        135         5.1          pass
    cit_fp32_add    default  part of cit_fmcu_dpu  2508                2507/0           0    98/98        +488.5       +51.0        19          2.1          pass
    cit_fp32_mul    default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
-   cit_recip       default  part of cit_pquant    24942               -                -    -            -            -            31          0.9          FAIL: no final report, stopped in 5_2_route
+   cit_recip       default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
    cit_post_recip  default  part of cit_post      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_rfu_rfe     minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_gbuf_slots  default  part of cit_gbuf      -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_gbuf_bank   default  part of cit_gbuf      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_gbuf_slots  default  part of cit_gbuf      6906                -                -    -            -            -            6           0.6          FAIL: no final report, stopped in 5_2_route
+   cit_gbuf_bank   default  part of cit_gbuf      2562                -                -    -            -            -            7           0.8          FAIL: no final report, stopped in 5_2_route
    cit_kvq_lane    default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
    cit_cmd         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
    cit_cmd         minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu        default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu        minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 3 of 15 runs pass
+   pnr: 4 of 15 runs pass
 
-``cit_recip`` (24,942 cells) passed the clock tree step with no hold
-violation. After global route it kept +755.1 ps of setup and +51.3 ps of
-hold as the worst over both corners, with no antenna violation. Its detailed
-route had 7,016 violations after the first iteration, 1,073 after the second
-and 1,049 after the third, and had not finished at the deadline.
+``cit_recip`` passes, with +99.9 ps of hold at WC and +1,627.2 ps of setup at
+BC. Its worst setup path at WC is inside the subtractor of the first Newton
+step (``g_step[0].u_sub.magnitude_s1`` to ``g_step[0].u_sub.y``). The router
+needed five iterations (7,016, 1,073, 1,049, 24 and 0 violations), and the
+detailed route took 2 hours 3 minutes with a peak of 7.4 GB.
 
 ``cit_dma`` (31,091 cells) passed the clock tree step with no hold violation
 and no hold buffer. After global route it kept +449.2 ps of setup and
@@ -1166,17 +1166,29 @@ missed, with the figures after global route as its best. A detailed route of
 this unit needs about 9 GB whatever its thread count.
 
 ``cit_gbuf_bank`` (2,562 cells and 4 macros) stopped in the clock tree step
-with ``RSZ-0060``. The hold repair found 855 endpoints at the macro inputs,
-the worst -177.7 ps at BC on ``ce_in`` of
+at the first attempt, with ``RSZ-0060``. The hold repair found 855 endpoints
+at the macro inputs, the worst -177.7 ps at BC on ``ce_in`` of
 ``u_ram.g_macros.g_row[3].g_column[0].g_deep.u_macro``, inserted 1,195
 buffers and reached the resizer's limit. The same clock tree rebuilt from the
-placement shows why. The macro placer flips the four macros so that their
-clock pins sit on the bottom edge of the core, and after detailed placement
-the clock reaches that macro at 515.7 ps at BC, against 263.4 ps at the flop
-that drives ``ce_in``. Before detailed placement every hold path met
-(+30.3 ps). The likely fix is to place the macros by script with their clock
-pins towards the core, as for ``cit_gbuf``. It was not run a second time for
-time.
+placement shows the cause. The macro placer flipped the four macros so that
+their clock pins lay on the bottom edge of the core, and after detailed
+placement the clock reached that macro at 515.7 ps at BC, against 263.4 ps at
+the flop that drives ``ce_in``. Before detailed placement every hold path met
+(+30.3 ps). For the second attempt the macro placer was given a fence 9 um
+inside the core (``syn/config.mk``). It did not move the macros off the bottom
+edge, but it placed them in another order and orientation, and the clock tree
+step then repaired 322 hold endpoints with 576 buffers. After global route
+the worst setup slack was +1,347.9 ps and the worst hold slack -8.2 ps.
+Its detailed route was still in the first iteration at the deadline, so it
+is missed, with the figures after global route as its best.
+Placing the macros by script with their clock pins towards the core, as for
+``cit_gbuf``, is the fix that remains.
+
+``cit_gbuf_slots`` (6,906 cells) passed the clock tree step with no hold
+violation and kept +908.6 ps of setup and +41.1 ps of hold after global
+route, with no antenna violation.
+Its detailed route (1,993 and 193 violations after the first two iterations)
+had not finished at the deadline, so it is listed without a final report.
 
 ``cit_rfu_rowsum`` (45,207 cells) and ``cit_post_scale`` (59,663 cells) are
 past 40,000 cells. Both runs were stopped in placement once synthesis had
@@ -1184,10 +1196,10 @@ given their size, and both units are now covered by their parts (Sizes) and
 have left ``PNR_RUNS``. The detailed router held about 9 GB on ``cit_dma`` at
 31,091 cells, so neither would have fitted beside another run.
 
-``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_gbuf_slots``,
-``cit_kvq_lane`` and the whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were
-not run, for time. ``make place UNIT=cit_gbuf`` was not run either, so the
--81.2 ps placed figure of the crossbar before its request queues stands.
+``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the
+whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were not run, for time.
+``make place UNIT=cit_gbuf`` was not run either, so the -81.2 ps placed
+figure of the crossbar before its request queues stands.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -60,10 +60,10 @@ endif
 
 # GLOBAL BUFFER BANK FLOORPLAN
 # Without a fence the macro placer put the four macros of a bank against the bottom edge of
-# the core, flipped so that their clock pins lay on that edge. After detailed placement the
-# clock reached them 250 ps after the flops that drive them, and the hold repair ran out of
-# buffers. The fence keeps every macro 9 um inside the core, so that there are rows beside
-# the clock pins.
+# the core with their clock pins on it. After detailed placement the clock reached one of
+# them 250 ps after the flops that drive it, and the hold repair ran out of buffers. The
+# fence was meant to keep the macros off the edge. The placer still puts them there, but in
+# another order and orientation, and the hold repair then finishes (Implementation, Layout).
 ifeq ($(DESIGN_NAME),cit_gbuf_bank)
 export RTLMP_FENCE_LX = 10
 export RTLMP_FENCE_LY = 10
