@@ -1137,7 +1137,7 @@ not yet merged into this branch.
    cit_recip       default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
    cit_post_recip  default  part of cit_post      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_rfu_rfe     minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_gbuf_slots  default  part of cit_gbuf      6906                -                -    -            -            -            6           0.6          FAIL: no final report, stopped in 5_2_route
+   cit_gbuf_slots  default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
    cit_gbuf_bank   default  part of cit_gbuf      2562                -                -    -            -            -            7           0.8          FAIL: no final report, stopped in 5_2_route
    cit_kvq_lane    default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
@@ -1145,7 +1145,7 @@ not yet merged into this branch.
    cit_cmd         minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu        default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu        minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 4 of 15 runs pass
+   pnr: 5 of 15 runs pass
 
 ``cit_recip`` passes, with +99.9 ps of hold at WC and +1,627.2 ps of setup at
 BC. Its worst setup path at WC is inside the subtractor of the first Newton
@@ -1184,11 +1184,11 @@ is missed, with the figures after global route as its best.
 Placing the macros by script with their clock pins towards the core, as for
 ``cit_gbuf``, is the fix that remains.
 
-``cit_gbuf_slots`` (6,906 cells) passed the clock tree step with no hold
-violation and kept +908.6 ps of setup and +41.1 ps of hold after global
-route, with no antenna violation.
-Its detailed route (1,993 and 193 violations after the first two iterations)
-had not finished at the deadline, so it is listed without a final report.
+``cit_gbuf_slots`` passes, with +61.4 ps of hold at WC and +1,443.9 ps of
+setup at BC. It was started after ``cit_recip`` had finished, ahead of
+``cit_post_recip`` and the minimal ``cit_rfu_rfe``, because at 6,906 cells it
+was the only remaining run that could finish by the deadline. The router
+needed five iterations (1,993, 193, 122, 1 and 0 violations) and 18 minutes.
 
 ``cit_rfu_rowsum`` (45,207 cells) and ``cit_post_scale`` (59,663 cells) are
 past 40,000 cells. Both runs were stopped in placement once synthesis had
