@@ -1179,8 +1179,9 @@ inside the core (``syn/config.mk``). It did not move the macros off the bottom
 edge, but it placed them in another order and orientation, and the clock tree
 step then repaired 322 hold endpoints with 576 buffers. After global route
 the worst setup slack was +1,347.9 ps and the worst hold slack -8.2 ps.
-Its detailed route was still in the first iteration at the deadline, so it
-is missed, with the figures after global route as its best.
+Its detailed route ended the first iteration with 2,916 violations and was
+stopped at the deadline, so it is missed, with the figures after global
+route as its best.
 Placing the macros by script with their clock pins towards the core, as for
 ``cit_gbuf``, is the fix that remains.
 
