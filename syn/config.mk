@@ -57,3 +57,16 @@ ifeq ($(DESIGN_NAME),cit_gbuf)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cit_gbuf_macros.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:0-360 -exclude right:0-360
 endif
+
+# GLOBAL BUFFER BANK FLOORPLAN
+# Without a fence the macro placer put the four macros of a bank against the bottom edge of
+# the core with their clock pins on it. After detailed placement the clock reached one of
+# them 250 ps after the flops that drive it, and the hold repair ran out of buffers. The
+# fence was meant to keep the macros off the edge. The placer still puts them there, but in
+# another order and orientation, and the hold repair then finishes (Implementation, Layout).
+ifeq ($(DESIGN_NAME),cit_gbuf_bank)
+export RTLMP_FENCE_LX = 10
+export RTLMP_FENCE_LY = 10
+export RTLMP_FENCE_UX = 161
+export RTLMP_FENCE_UY = 161
+endif
