@@ -1073,12 +1073,21 @@ at BC with 115,498 cells and 64 macros (``make synth UNIT=cit_gbuf``). Its
 placement was stopped in global placement to free memory, so the fix is not
 yet confirmed with wires. No timing exception is set.
 
-The paths between units are timed in the links of Whole block. The one that
-misses is inside ``cit_sas``: the intake's return-FIFO read pointer drives
-the write enables of 51 words of the local V-scale store through one NAND2
-(-35.8 ps at WC in the core link, -58.2 ps on ``cit_sas`` with the V
-middles). It needs a registered write enable per store, duplicated for the
-fanout, and that change has not been made.
+The paths between units are timed in the links of Whole block, and none of
+them misses. The miss of ``cit_sas`` (-58.2 ps at WC, the intake's
+return-FIFO read pointer driving the write enables of 51 words of the local
+V-scale store through one NAND2) is fixed: the K and V buffer writes are
+registered one cycle ahead of the arrays, with an enable and address flop per
+array, and the unit keeps +25.4 ps alone and in the core link. A buffer turns
+ready only after its last delayed write, so the core's cycles are unchanged.
+
+``cit_kvq``, synthesized whole for the first time, misses by 830.4 ps at WC.
+The worst path runs from the read stage's mask register
+(``u_read.mask_push_entry``) through 73 logic levels to the rotation's side
+and row exponent registers (``u_rotate.side_q``, ``fill_exponent_q``,
+``leave_exponent_q``, 30 endpoints), and 43 endpoints in the first stage of
+the lane subtractors miss by up to 78.2 ps. The row exponent must be found
+over more pipeline stages, and that change is not made yet.
 
 Layout
 ------
@@ -1136,9 +1145,9 @@ with the option set to 0 for the minimal build.
    * - ``cit_rfu``
      - more than 249,000 (17 ``cit_rfu_rfe`` of 14,662, one of them in the
        rescale path)
-     - ``cit_rfu_rfe`` in both builds. ``cit_rfu_rowsum`` is 45,207 cells
-       and is covered by its adders and scale multiplier (``cit_fp32_add``,
-       ``cit_fp32_mul``).
+     - ``cit_rfu_rfe`` in both builds. ``cit_rfu_rowsum`` is 45,207 cells,
+       and only its adders and scale multiplier (``cit_fp32_add``,
+       ``cit_fp32_mul``) are laid out.
    * - ``cit_pquant``
      - not measured, holds ``cit_recip`` (24,942) and two ``cit_fp32_mul``
        (4,845 each)
@@ -1146,8 +1155,8 @@ with the option set to 0 for the minimal build.
    * - ``cit_post``
      - 464,629 and 8 macros
      - ``cit_post_recip``. ``cit_post_scale`` (default build only, because
-       the minimal build removes it) is 59,663 cells and is covered by its
-       ``cit_recip`` and two ``cit_fp32_mul``.
+       the minimal build removes it) is 59,663 cells, and only its
+       ``cit_recip`` and two ``cit_fp32_mul`` are laid out.
    * - ``cit_fmcu_dpu``
      - 69,682
      - ``cit_fp32_add``. The 128 lane multipliers and the sum tree are written
@@ -1252,13 +1261,14 @@ needed five iterations (1,993, 193, 122, 1 and 0 violations) and 18 minutes.
 
 ``cit_rfu_rowsum`` (45,207 cells) and ``cit_post_scale`` (59,663 cells) are
 past 40,000 cells. Both runs were stopped in placement once synthesis had
-given their size, and both units are now covered by their parts (Sizes) and
-have left ``PNR_RUNS``. The detailed router held about 9 GB on ``cit_dma`` at
+given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
+laid out (Sizes), and the rest of their logic is not. The detailed router held about 9 GB on ``cit_dma`` at
 31,091 cells, so neither would have fitted beside another run.
 
 ``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the
 whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were not run, for time.
-``make place UNIT=cit_gbuf`` was not run either, so the -81.2 ps placed
+``make place UNIT=cit_gbuf`` ran on its own from 19:04 and was still in
+timing-driven global placement three hours later, so the -81.2 ps placed
 figure of the crossbar before its request queues stands.
 
 Hold at the clock tree

@@ -892,7 +892,7 @@ The make graph has three long chains and a set of short independent steps:
   files), then the 53 top-level tests six at a time, then the coverage merge.
   The tests also wait for the Python venv and the generator case, which finish
   well before the build.
-* the same build, then the 43 mutant rows that are not waived, six at a time.
+* the same build, then the 45 mutant rows, six at a time.
   Only the top-level rows use the build, but the script starts after it.
 * the minimal build, then its 20 tests six at a time.
 * lint, elaboration, the unit tests and their coverage builds, the proofs and
@@ -951,8 +951,8 @@ Changes
   side. abort_landing sweeps a job of five KV tiles instead of twelve, with
   the smaller jobs behind and after it of abort_quantizing. The sweeps still
   cover the K and V items of tiles 1 to 3, and every test of both lists is
-  kept. The split and shortened tests have not been run yet, so neither their
-  cycles nor their verdicts on M33 and M34 are known.
+  kept. In the rehearsal below every one of them passed in both builds, and
+  M33 and M34 were killed.
 * The tests start longest first by their processor time, window_edges first.
 * The two top-level builds compile on cores of their own in CI, 5 for the
   build with coverage and 3 for the minimal build.
@@ -968,15 +968,14 @@ Changes
   always differed and made every row recompile the Verilator runtime.
 * A row whose fault changes the model's header compiles its evaluation code at
   -O0. Such rows fail smoke at its first jobs, where the slower model costs
-  little. This and the kept top makefile have not yet run on a top-level
-  row. The eleven re-pointed rows, M39, M40 and M42 to M44 were run with the
+  little. The rehearsal below ran both on every top-level row. The eleven re-pointed rows, M39, M40 and M42 to M44 were run with the
   new script and every one was killed.
 
 Estimate
 ~~~~~~~~
 
-We have not run the new ``.ci/run``. The estimate takes the rehearsal's
-16,800 CPU seconds and removes what the changes save, row by row:
+The estimate below was made before the new ``.ci/run`` ran. It takes the
+earlier rehearsal's 16,800 CPU seconds and removes what the changes save, row by row:
 
 ================ =================================================================
 CPU saved (s)    change
@@ -997,6 +996,17 @@ first we expect 87% to 90%, so the pass should take about 1,800 to 1,900
 seconds, about half an hour. The critical chain (about 750 seconds) is not
 the limit. A new test or mutant row adds about its own processor time divided
 by eight.
+
+The new ``.ci/run`` was then rehearsed on a clean clone, on the shared machine
+at a load average of 9 to 35 with layout and synthesis runs beside it. It
+passed every step in 3,298 seconds of wall time and used 12,671 processor
+seconds (12,210 user, 460 system), against the 16,800 of the rehearsal
+before the changes. The 53 top-level tests of the build with coverage took
+3,845 processor seconds and the 20 of the minimal build 678, all 45 mutant
+rows were killed, and coverage stayed at 99.1% of lines and 98.1% of
+branches. At the estimate's 87% to 90% busy cores, 12,671 processor seconds
+take 1,760 to 1,820 seconds on 8 idle cores. That figure is an estimate, and
+the CI run on an idle machine gives the measured one.
 
 Open questions on the specification
 -----------------------------------
@@ -1022,3 +1032,10 @@ We took the following readings where the specification is silent.
   field, the V field, then noise, gain and offset for Q, K and V in turn.
   With these choices the figures match the float pre-check to the second
   decimal.
+* The drain rule for core posts (Microarchitecture, Tile manager) lets posts
+  of a hand-over that has already added its slot count go on to the cores.
+  The stream monitor reads "added" as accepted on the slot port, so a
+  hand-over whose add was offered before the drain and accepted after it may
+  not post. It also fails a job-end marker first offered after the drain of
+  its tag began, and it takes an add or post in the cycle the drain bit rises
+  as before the drain. No test has reached the first two cases.

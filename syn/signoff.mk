@@ -1,8 +1,8 @@
 # LAYOUT
 # Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part that is laid out in place of a
 # unit past 40,000 cells (Implementation, Layout). cit_rfu_rowsum and cit_post_scale are
-# themselves past 40,000 cells and are covered by their parts, cit_fp32_add, cit_fp32_mul
-# and cit_recip. Units whose RTL is stable come first, so that a partial run covers the
+# themselves past 40,000 cells, so only their parts cit_fp32_add, cit_fp32_mul and cit_recip
+# are laid out. Units whose RTL is stable come first, so that a partial run covers the
 # most units.
 PNR_RUNS ?= \
   cit_dma@default \

@@ -70,39 +70,39 @@ with `CIT_HAS_STA`, `CIT_HAS_SKIP` and `CIT_HAS_INT8OUT` at 0 is
 Every figure below was measured in simulation or in the flow on this
 repository, with the make target named beside it.
 
-This is not yet release 1.0. The layout of most units, the X-reset check, the
-timing fix of `cit_sas` and the minimal-build synthesis are open, and the
-missed targets are listed under Known issues.
+This is not yet release 1.0. `cit_kvq` misses timing by 830.4 ps, the layout
+of most units, the placement of the global buffer and the synthesis of
+`cit_stmu` and of the minimal build are open, and the missed targets are
+listed under Known issues.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,475 busy cycles), bit-exact, key sets of all 32,768 query rows checked, on the RTL before the rotation and the V middles (FMCU latency 12). With them (FMCU latency 14) the full run was not finished; one pass alone (one head, 512 queries) takes 144,709 busy cycles against 144,688 before (90.58%) | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.01% (8,646,715 busy cycles), bit-exact, key sets of all 32,768 query rows checked, with the rotation and the V middles (FMCU latency 14). The registered K and V buffer writes of `cit_sas` came after this run and leave one pass (one head, 512 queries) at 144,802 busy cycles, the same as before them | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
 | target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.48% (missed), DRAM bytes 1.0000 times the minimum for 30 KV slots (32,505,856 bytes, compulsory 12,582,912), quantizer 1,243.7 cycles per KV tile in the job (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. The RTL before the V middles, with 31 KV slots, gave 74.47% and 31,850,496 bytes. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 52 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 11 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). All pass | `make test-top` |
-| top-level tests, all options 0 | bit-exact | 19 tests: the 10 of the last release (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), the 3 new abort tests and the 6 rotation and V-middle tests. All pass | `make test-top-minimal` |
+| top-level tests, default build | bit-exact | 53 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 12 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All pass | `make test-top` |
+| top-level tests, all options 0 | bit-exact | 20 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 4 abort tests and the 6 rotation and V-middle tests. All pass | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
-| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows: in the last rehearsal 44 were killed or waived (M38 and M41, with their reasons in Verification, Mutants) and M26 survived, which a checker assertion added after it now catches | `make mutants` |
+| mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
-| `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 73,843 before, 69,682 after, slack +545.5 ps at WC | `make synth UNIT=cit_fmcu_dpu` |
-| `cit_gbuf` (banks, crossbar with request queues, registered alloc ready) after synthesis | no negative slack at 2,500 ps | +1,042.7 ps setup at WC, +7.5 ps hold at BC, 115,498 cells, 64 macros | `make synth UNIT=cit_gbuf` |
-| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -81.2 ps setup at WC (missed, 2 endpoints) on the crossbar before its request queues; not rerun | `make place UNIT=cit_gbuf` |
-| `cit_cmd` after synthesis | no negative slack at 2,500 ps | +202.1 ps setup at WC, +36.2 ps hold at BC, 70,348 cells | `make synth UNIT=cit_cmd` |
-| `cit_fmcu` linked with its eight DPUs, after synthesis | no negative slack at 2,500 ps | +942.9 ps setup at WC, +30.8 ps hold at BC, 657,281 cells | `make synth UNIT=cit_fmcu` |
-| `cit_rfu` after synthesis | no negative slack at 2,500 ps | +684.9 ps setup at WC, 493,697 cells, after its row-group start got its own copy of the buffer select (-11.7 ps before) | `make synth UNIT=cit_rfu` |
-| `cit_post` after synthesis | no negative slack at 2,500 ps | +170.2 ps setup at WC, +7.2 ps hold at BC, 679,207 cells | `make synth UNIT=cit_post` |
-| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | -35.8 ps setup at WC inside `cit_sas` (missed), +2.4 ps hold at BC, 218,004 cells and 156 macros outside the models, on the RTL before the V middles; `cit_sas` with the V middles alone gives -58.2 ps (128,185 cells) | `make synth UNIT=cit_core` |
-| `cit_top` linked, four core models, `cit_kvq` left open | no negative slack at 2,500 ps | +155.3 ps setup at WC, +7.5 ps hold at BC, 367,181 cells and 64 macros outside the models; paths between units keep at least +942.9 ps (operand select into the DPUs), +1,389.0 ps (KV broadcast to four cores), +1,166.0 ps (FMCU to RFU), +1,272.3 ps (tile manager to DMA). Minimal build not run | `make synth UNIT=cit_top SYN_LINK_OPEN=cit_kvq` |
-| unit timing at 2,500 ps, slow corner | no negative slack | every finished unit run has positive slack except `cit_sas` (-58.2 ps, Known issues) and `cit_gbuf` after placement on its old crossbar; see `doc/implementation.rst`, Whole block | `make synth UNIT=...`, `make synth-part UNIT=...` |
-| layout | routed, no DRC, both corners met | met for `cit_rfu_rfe` (part of `cit_rfu`, 14,050 nets, 0 DRC, +427.6 ps setup at WC, +40.4 ps hold at BC), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps). `cit_dma` passed clock-tree synthesis and global route with no hold buffer (+534.6 / +40.1 ps) and its detailed route was stopped when the machine ran out of memory. The other 13 runs of the list were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles) | `make gate-test UNIT=cit_dma` |
-| gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | fails with `cit_dma` at gate level (`m_axi_wlast`, `m_axi_arvalid`) and with `cit_cmd` at gate level (`m_axi_wlast`, from the RTL of `cit_dma`) | `make gate-reset UNIT=...` |
+| `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 90,166 with `cit_fmcu_mid`, +557.4 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
+| `cit_gbuf` (banks, crossbar with request queues, registered alloc ready, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,119.9 ps setup at WC, +67.0 ps hold at BC, 115,353 cells, 64 macros | `make synth-part UNIT=cit_gbuf` |
+| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -81.2 ps setup at WC (missed, 2 endpoints) on the crossbar before its request queues; the placement of the new crossbar did not finish (Known issues) | `make place UNIT=cit_gbuf` |
+| `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, 71,467 cells; `cit_dma` +1,100.5 / +72.8 ps, 31,063 cells | `make synth-part UNIT=...` |
+| `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
+| `cit_kvq` after synthesis, first whole run | no negative slack at 2,500 ps | -830.4 ps setup at WC (missed, 73 endpoints in the rotation's row exponent and the lane subtractors), -2.0 ps hold at BC on RAM data pins before clock-tree synthesis, 756,705 cells and 17 macros | `make synth-part UNIT=cit_kvq` |
+| `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +847.9 / +30.8 ps (825,608 cells), `cit_rfu` +684.9 / -1.3 ps (742,934 cells, the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells) | `make synth UNIT=...` |
+| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,514,554 cells and 188 macros | `make synth UNIT=cit_core` |
+| `cit_top` linked, four core models, default build | no negative slack at 2,500 ps | with `cit_kvq` and `cit_stmu` left open: +156.6 ps setup at WC, +7.5 ps hold at BC, 10,276,107 cells and 816 macros; paths between units keep at least +2,000.3 ps (operand select into the DPUs), +2,002.3 ps (KV broadcast to four cores), +2,148.1 ps (`cit_sas` to `cit_rfu`), +1,296.1 ps (`cit_rfu` to the accumulator). With `cit_kvq` linked: -830.4 ps, its own miss. `cit_stmu` at 30 slots and the minimal build were not run | `make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"` |
+| layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_dma` with its reset fixes passed clock-tree synthesis and global route (+449.2 / +40.7 ps) and its detailed route was stopped after 33 minutes at 8.3 GB. `cit_gbuf_bank` missed after two attempts (-8.2 ps hold at BC after global route, 2,916 router violations after the first detailed-route pass). 8 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
+| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles), on the `cit_dma` netlist from before its two reset fixes (one output gate, one tag gated while no burst is open), not run again since. The same test with the `cit_cmd` netlist was not run, for want of a build slot | `make gate-test UNIT=cit_dma` |
+| gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
 full block is above two million cells.
@@ -120,17 +120,14 @@ with its reason.
   failing). INT4 V alone still costs more than 3% on those inputs, so no
   exact preparation inside Q4K8P8V4 reaches the target, and the generator was
   not retuned.
-- The stream monitor's drain rule is stricter than the specification. It
-  flags any post of a draining tag first offered to a core after the drain
-  began, while Microarchitecture, Tile manager lets a hand-over whose slot
-  count has been raised, and the posts already in the core queues, go on to
-  the cores, which drop them by tag. The monitor sees only the queue
-  outputs, so it cannot tell such a post from a new one. On the RTL before
-  the V middles, abort_landing (default build) failed on this rule with a
-  post offered two cycles into the drain, while records, output memory and
-  the jobs behind the abort were correct. On this release's RTL the test
-  passes in both builds, by timing. The monitor must watch the queue pushes
-  to check the rule as specified.
+- The drain rule for core posts leaves three cases open in Microarchitecture,
+  Tile manager, and the stream monitor takes the strict reading of each: a
+  job-end marker pushed after the drain of its tag began, a hand-over whose
+  slot count was offered before the drain but accepted after it, and a post
+  in the cycle the drain bit rises (taken as before the drain). No test has
+  reached the first two. The monitor now follows the slot counts that each
+  hand-over raised before a drain, so the posts allowed by the specification
+  pass, and one drain of abort_quantizing takes such a post.
 - Target 2 is missed after three attempts. The full grid with one head gives
   73.48% against 80%, with the DRAM bytes at the model's minimum
   (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
@@ -145,47 +142,41 @@ with its reason.
   the tile it replaces. Keeping two slots out of residency gave 88.2% at
   1.045 times the byte minimum in the tile manager's timed unit model (with
   31 slots), and is not built (Verification, Target 2).
-- Target 1 was not measured in full on this release's RTL. Its run was
-  stopped for time on a machine shared with the CI rehearsal. The last full
-  figure, 97.02%, is from the RTL before the FMCU went from 12 to 14 cycles,
-  and one pass alone is 21 cycles slower than before (90.58%).
-- The whole block is timed only in part, and `cit_sas` misses. `make synth
-  UNIT=cit_top` synthesizes every distinct unit in its own run, links the
-  netlists and times them in OpenSTA with a timing model per core, and the
-  FMCU, RFU and Post join each core as timing models, because a core is
-  about 2.5 million cells. On the default build the top-level link passes
-  at +155.3 ps with `cit_kvq` left open (`SYN_LINK_OPEN=cit_kvq`), and the
-  paths between units keep at least +942.9 ps. The core link misses by 35.8
-  ps inside `cit_sas`, and by 58.2 ps on this release's `cit_sas` alone: the
-  intake's return-FIFO read pointer drives the write enables of 51 words of
-  the V-scale store through one gate (15 cells, 1,560 ps in one NAND2), which
-  needs a registered, duplicated write enable. `cit_kvq` with the rotation
-  and the V middles, `cit_fmcu` linked on this release's DPU (the DPU alone
-  keeps +557.4 ps, 90,166 cells) and every unit of the minimal build were
-  not run (Implementation, Whole block).
-- The placement of `cit_gbuf` was not run again on its new crossbar (it was
-  stopped in global placement to free memory), so the last placed figure
-  (-81.2 ps, on the old crossbar) is not yet replaced. The allocation ready
-  is now a flop, so a request for a class without a free slot waits one
-  more cycle and two allocations are at least two cycles apart.
-- Layout is met for three of the 17 runs of `make pnr`: `cit_rfu_rfe`,
-  `cit_fp32_add` and `cit_fp32_mul`. The minimum port delays of a unit are
-  now measured from the clock at one of its own flops, so the clock tree no
-  longer needs hold buffers at the inputs. `cit_dma` passed clock-tree
-  synthesis and global route, and its detailed route was stopped by the
-  kernel when the machine ran out of memory (9.9 GB, shared with other
-  runs). The other 13 runs, among them `cit_sas`, `cit_cmd`, `cit_stmu`,
-  `cit_kvq` and the parts of `cit_gbuf`, were not run for time. Each takes
-  about an hour per 30,000 cells here (Implementation, Layout).
-- The X-reset check fails. Started from all-X in Icarus, `m_axi_wlast`
-  stays unknown until the first write beat, because it is the `last` field
-  of the unreset head entry of the DMA's W queue (it must be reset or gated
-  with `m_axi_wvalid`). With the `cit_dma` netlist, `m_axi_arvalid` also
-  goes unknown, because the read step looks up the drain bit of an unreset
-  tag of a burst that is not valid (the term must be qualified with the
-  burst's valid, as the skip term is). In silicon both settle to a defined
-  value, but the check requires every control output known. The smoke test
-  with the `cit_dma` netlist is bit-exact (Implementation, Gate level).
+- `cit_kvq` misses timing, and the whole block is timed only in part. The
+  first whole synthesis of `cit_kvq` (`make synth-part UNIT=cit_kvq`)
+  misses by 830.4 ps at WC, from the read stage's mask register through 73
+  logic levels into the rotation's row exponent and side registers, and by
+  up to 78.2 ps in the first stage of the lane subtractors. The row
+  exponent must be found over more pipeline stages, which changes the
+  rotation latency, and it is not done. `make synth UNIT=cit_top` links the
+  unit netlists and times them in OpenSTA with a timing model per core,
+  because the 10.3-million-cell block would need about 50 GB. With
+  `cit_kvq` and `cit_stmu` left open the default build passes at +156.6 ps,
+  and every path between units keeps more than 1,296 ps. `cit_stmu` at 30
+  KV slots and every part of the minimal build were not synthesized, for
+  time (Implementation, Whole block).
+- The placement of `cit_gbuf` on its new crossbar did not finish. The
+  run of `make place UNIT=cit_gbuf` was still in timing-driven global
+  placement after three hours on the shared machine, as the first attempt
+  had been when it was stopped for memory, so the last placed figure
+  (-81.2 ps, on the old crossbar) is not replaced. The allocation ready is
+  now a flop, so a request for a class without a free slot waits one more
+  cycle and two allocations are at least two cycles apart.
+- Layout is met for five of the 15 runs of `make pnr`: `cit_recip`,
+  `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and `cit_fp32_mul`. The
+  detailed route of `cit_dma` holds about 8 GB whatever its thread count and
+  needs about three hours with 9 GB free, which this shared machine did not
+  have. `cit_gbuf_bank` missed twice: its macros sit on the bottom edge with
+  the clock pins away from the core, so the macro clock arrives late and the
+  hold at the macro inputs fails (-8.2 ps after global route, 2,916 router
+  violations). It needs the macro-placement script that `cit_gbuf` already
+  has. `cit_post_recip`, the minimal `cit_rfu_rfe`, `cit_kvq_lane` at 4 of
+  16 lanes, `cit_sas`, `cit_cmd` and `cit_stmu` in both builds were not run,
+  for time, and `cit_sas`, `cit_cmd` and `cit_stmu` (80,000 to 150,000
+  cells) have no parts chosen yet. `cit_rfu_rowsum` and `cit_post_scale`
+  (45,207 and 59,663 cells, past 40,000) were taken off the list, and only
+  the FP32 adder, multiplier and reciprocal inside them are laid out
+  (Implementation, Layout).
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
@@ -204,30 +195,20 @@ with its reason.
   with abc pdr in 1,000 seconds. Every property of the DMA, FIFO and
   slot-allocator proofs also runs as a concurrent assertion in the bound
   checkers at the full sizes.
-- CI time is above the half hour. The last landed CI run took 1,960 s, and
-  this release adds nine top-level tests to each build (the three abort
-  tests take 5 to 13 minutes each on a loaded machine), two unit tests and
-  eight mutant rows. Its rehearsal of `.ci/run`, on a clean clone shared
-  with layout and synthesis runs, first stopped on the DMA unit test, which
-  still assumed 416-word KV slots. The rerun on the same tree took 46.5
-  minutes and passed lint, elaboration, the unit tests, all 52 default and
-  19 minimal top-level tests, the 16 proofs and the error-bound report. It
-  failed two steps that were then mended and not rehearsed again: coverage
-  (99.1% of lines, 98.4% of branches, but one exclusion pointed at a moved
-  line) and the mutants (44 of 45 rows killed or waived). M26, the
-  quantizer's inverse-RAM read enable widened to every word, no longer
-  changed any result once the lanes take the inverse entry in the cycle
-  after its read. A checker assertion now holds those RAM reads to V words
-  taken, which catches it.
-- Mutants M38 and M41 are waived, each with its reason in Verification,
-  Mutants. M38 (the INT8 scale stage's round flag reset to 1) survives
-  `make test-post` until a test resets Post between a row group and the next
-  fill of its buffer. M41 (a quantizer drop allowed in the cycle another item
-  pushes its staging decrement) survives `make test-kvq`, whose drain streams
-  have not produced that cycle, until a directed test sweeps a drain over the
-  end of an item's reads.
-- The quantizer drops a draining tag's landing beats after 16 cycles
-  (`DROP_DELAY`), which assumes a DMA beat is accepted within one grant per
-  client of its bank. With the request queues of the global buffer a beat
-  can wait behind two queued DMA writes on a contested bank. No test has
-  shown it, and the bound has not been proved.
+- CI time on an idle machine is estimated, not yet measured, at about half
+  an hour. The last landed CI run took 1,960 s, and the failed run after it
+  2,404 s. The top-level mutant rows that a unit test catches now run that
+  test, the remaining top-level rows no longer recompile the Verilator
+  runtime, the longest tests and rows start first, abort_quantizing is split
+  in two and abort_landing sweeps a shorter job. The rehearsal of `.ci/run`
+  on a clean clone, on the machine shared with layout and synthesis runs,
+  passed every step in 3,298 s with 12,671 processor seconds (16,801 before
+  the changes), which is 1,760 to 1,820 s on 8 idle cores at the 87% to
+  90% use of the earlier runs (Verification, CI step times).
+- The quantizer drops a draining tag's queued items 13 cycles after the
+  drain rises (`DROP_DELAY`). The bound follows from the DMA's landing queue,
+  which lands at most one beat of the tag after the drain, and from the
+  global buffer's round robin (Microarchitecture, Quantizer). It is argued
+  and asserted in the quantizer's checker, and a unit-test stream lands a
+  beat 12 cycles into the drain, but it is not proved, and a change to either
+  unit must keep it.
