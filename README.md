@@ -156,9 +156,10 @@ with its reason.
   KV slots and every part of the minimal build were not synthesized, for
   time (Implementation, Whole block).
 - The placement of `cit_gbuf` on its new crossbar did not finish. The
-  run of `make place UNIT=cit_gbuf` was still in timing-driven global
-  placement after three hours on the shared machine, as the first attempt
-  had been when it was stopped for memory, so the last placed figure
+  run of `make place UNIT=cit_gbuf` had finished global placement and its
+  design repair (9,178 buffers) but not its report after three hours and
+  twenty minutes on the shared machine, and the first attempt had been
+  stopped for memory in global placement, so the last placed figure
   (-81.2 ps, on the old crossbar) is not replaced. The allocation ready is
   now a flop, so a request for a class without a free slot waits one more
   cycle and two allocations are at least two cycles apart.
