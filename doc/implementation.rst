@@ -1268,7 +1268,7 @@ laid out (Sizes), and the rest of their logic is not. The detailed router held a
 ``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the
 whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were not run, for time.
 ``make place UNIT=cit_gbuf`` ran on its own from 19:04 and had finished
-global placement and design repair but not its report at 22:30, so the -81.2 ps placed
+global placement and design repair but not its report at 22:25, so the -81.2 ps placed
 figure of the crossbar before its request queues stands.
 
 Hold at the clock tree
