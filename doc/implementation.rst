@@ -1069,9 +1069,9 @@ requests ahead of the arbitration, so every crossbar ready is a flop, and the
 read latency went from 4 to 5 cycles (Microarchitecture, Global buffer). The
 slot allocator's ``gbuf_stmu_alloc_ready`` is now a flop as well. After
 synthesis ``cit_gbuf`` keeps +1,042.7 ps of setup at WC and +7.5 ps of hold
-at BC with 115,498 cells and 64 macros (``make synth UNIT=cit_gbuf``). Its
-placement was stopped in global placement to free memory, so the fix is not
-yet confirmed with wires. No timing exception is set.
+at BC with 115,498 cells and 64 macros (``make synth UNIT=cit_gbuf``). Placed,
+it keeps the crossbar's paths but misses by 482.0 ps on the slot allocator's
+decrement inputs (Layout, Results). No timing exception is set.
 
 The paths between units are timed in the links of Whole block, and none of
 them misses. The miss of ``cit_sas`` (-58.2 ps at WC, the intake's
@@ -1267,9 +1267,14 @@ laid out (Sizes), and the rest of their logic is not. The detailed router held a
 
 ``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the
 whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were not run, for time.
-``make place UNIT=cit_gbuf`` ran on its own from 19:04 and had finished
-global placement and design repair but not its report at 22:25, so the -81.2 ps placed
-figure of the crossbar before its request queues stands.
+``make place UNIT=cit_gbuf`` ran on its own from 19:04 and finished at 22:37
+(3.5 hours). With the crossbar's request queues it misses by 482.0 ps at WC
+on four endpoints, all in the slot allocator: from the decrement ports
+``core_gbuf_dec`` and ``kvq_gbuf_dec`` through the slot count update into
+``gbuf_stmu_alloc_ready`` (-482.0 ps) and the slot counts (-182.9 and -41.5
+ps). Hold at BC is +9.9 ps, with 204,594 cells and 64 macros after placement.
+The old miss on the crossbar's arbitration (-81.2 ps) is gone. The decrements
+need a register where they enter the allocator.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~

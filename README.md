@@ -70,8 +70,8 @@ with `CIT_HAS_STA`, `CIT_HAS_SKIP` and `CIT_HAS_INT8OUT` at 0 is
 Every figure below was measured in simulation or in the flow on this
 repository, with the make target named beside it.
 
-This is not yet release 1.0. `cit_kvq` misses timing by 830.4 ps, the layout
-of most units, the placement of the global buffer and the synthesis of
+This is not yet release 1.0. `cit_kvq` misses timing by 830.4 ps and the placed
+global buffer by 482.0 ps, the layout of most units and the synthesis of
 `cit_stmu` and of the minimal build are open, and the missed targets are
 listed under Known issues.
 
@@ -93,7 +93,7 @@ listed under Known issues.
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 90,166 with `cit_fmcu_mid`, +557.4 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
 | `cit_gbuf` (banks, crossbar with request queues, registered alloc ready, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,119.9 ps setup at WC, +67.0 ps hold at BC, 115,353 cells, 64 macros | `make synth-part UNIT=cit_gbuf` |
-| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -81.2 ps setup at WC (missed, 2 endpoints) on the crossbar before its request queues; the placement of the new crossbar did not finish (Known issues) | `make place UNIT=cit_gbuf` |
+| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -482.0 ps setup at WC (missed, 4 endpoints) with the crossbar's request queues, on the slot allocator's decrement inputs (`core_gbuf_dec`, `kvq_gbuf_dec`) through the count update into the registered allocation ready; +9.9 ps hold at BC, 204,594 cells and 64 macros after placement. The old crossbar gave -81.2 ps on its arbitration | `make place UNIT=cit_gbuf` |
 | `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, 71,467 cells; `cit_dma` +1,100.5 / +72.8 ps, 31,063 cells | `make synth-part UNIT=...` |
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
 | `cit_kvq` after synthesis, first whole run | no negative slack at 2,500 ps | -830.4 ps setup at WC (missed, 73 endpoints in the rotation's row exponent and the lane subtractors), -2.0 ps hold at BC on RAM data pins before clock-tree synthesis, 756,705 cells and 17 macros | `make synth-part UNIT=cit_kvq` |
@@ -155,14 +155,19 @@ with its reason.
   and every path between units keeps more than 1,296 ps. `cit_stmu` at 30
   KV slots and every part of the minimal build were not synthesized, for
   time (Implementation, Whole block).
-- The placement of `cit_gbuf` on its new crossbar did not finish. The
-  run of `make place UNIT=cit_gbuf` had finished global placement and its
-  design repair (9,178 buffers) but not its report after three hours and
-  twenty minutes on the shared machine, and the first attempt had been
-  stopped for memory in global placement, so the last placed figure
-  (-81.2 ps, on the old crossbar) is not replaced. The allocation ready is
-  now a flop, so a request for a class without a free slot waits one more
-  cycle and two allocations are at least two cycles apart.
+- The placed global buffer misses by 482.0 ps at WC (`make place
+  UNIT=cit_gbuf`, 3.5 hours on the shared machine). The crossbar's request
+  queues cleared the old miss on its arbitration, and the worst paths now
+  run from the slot allocator's decrement ports (`core_gbuf_dec`,
+  `kvq_gbuf_dec`, each arriving 500 ps into the cycle by the SDC's port
+  budget) through the slot count update into the registered allocation
+  ready and the slot counts (four endpoints, -482.0, -182.9 and -41.5 ps).
+  Synthesis alone showed +1,119.9 ps, because the wires of the 30 slot
+  counts spread across the unit. The decrements must be registered as they
+  enter the allocator, which delays a freed slot by one cycle, and that
+  change is not made. The allocation ready is a flop, so a request for a
+  class without a free slot waits one more cycle and two allocations are at
+  least two cycles apart.
 - Layout is met for five of the 15 runs of `make pnr`: `cit_recip`,
   `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and `cit_fp32_mul`. The
   detailed route of `cit_dma` holds about 8 GB whatever its thread count and
