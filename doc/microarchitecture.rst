@@ -170,8 +170,12 @@ its fetches.
 * Every slot granted to the tile manager is recorded with its job tag and
   generation until the tile manager releases it.
 
-While ``cmd_unit_drain[t]`` is high the tile manager takes nothing new of
-tag ``t`` and drops what it holds:
+The tile manager may register ``cmd_unit_drain``, so the drain of tag ``t``
+begins for it in the cycle after bit ``t`` rises. What it offers, takes, adds
+to a slot or pushes in the cycle the bit rises counts as before the drain, and
+an item offered in that cycle is held until it is taken like any other. From
+the next cycle on, while the bit is high, the tile manager takes nothing new
+of the tag and drops what it holds:
 
 * Both traversals stop a job of the tag. The residency stage drops its
   visits, and the tag's resident entries are no longer hit or evicted.
@@ -185,11 +189,22 @@ tag ``t`` and drops what it holds:
   count only if its work reached the quantizer, which drops it and returns
   the decrement.
 * Post drops the tag's fetches at the head of its pending queue and keeps
-  their slots held. A hand-over that has already added its count to the slot
-  finishes its pushes, so its posts can enter the core queues in the first
-  cycles of the drain. Those posts, and the posts already in the core queues
-  and output registers, go on to the cores, which drop them and return their
+  their slots held. A hand-over is committed once it offers its count on the
+  slot port. The add is then held until the port takes it, as on every
+  stream, and the hand-over finishes its pushes after it, even when the port
+  takes the add after the drain began. A hand-over that has not offered its
+  add when the drain begins offers none and pushes nothing. Every count added
+  to a slot is therefore matched by exactly one post per core served.
+* The posts of committed hand-overs can enter the core queues in the first
+  cycles of the drain. They, and the posts already in the core queues and
+  output registers, go on to the cores, which drop them and return their
   decrements, because their counts have already been added to the slots.
+* A job-end marker carries no count. Post may push the marker of a draining
+  tag, for example behind a hand-over that finishes in the drain, or drop
+  it. A pushed marker is counted with the tag's posts until its core has
+  taken it, and the core drops it without a decrement and reports no job
+  end. No marker of the tag is then left in a queue when the tag settles, so
+  none can reach the next job that gets the tag.
 
 Once the tag is settled (see Abort drain), every slot still recorded for it
 is released with its generation, one per cycle at the lowest priority of the

@@ -100,30 +100,30 @@ marks valid, that the first flag of a query half is on its first served tile
 only, and that no read, work item or post of a tag is issued while its drain
 bit is set.
 
-The drain check follows Microarchitecture, Tile manager. A read or work item
-of a draining tag passes only if it was offered before the drain began,
-because its sender holds it until the handshake. Query block and KV tile
-posts are judged by their slot counts, because the monitor sees the core
-queues' outputs but not their pushes. A hand-over raises its slot's count by
-the number of cores served before it pushes, so the monitor keeps, per slot
-and generation, the count added minus the posts taken. When a tag's drain
-begins it copies these open counts, and every post of that tag taken during
-the drain must be paid from the copy. Posts already queued, held in an output
-register, or pushed by a hand-over whose count was raised before the drain
-therefore pass. A fifth post on a count of four, or a post whose count was
-added after the drain began, fails. A job-end marker carries no count, so it
-passes only if it was offered before the drain. The monitor prints how many
-posts each drain took this way. Events in the cycle the drain bit rises count
-as before the drain.
+The drain check follows the drain rule of Microarchitecture, Tile manager.
+The monitor judges each handshake against the drain vector of the cycle
+before, because the tile manager may register it, so an event in the cycle a
+drain bit rises counts as before the drain. A read, work item or slot count
+add of a draining tag passes only if it was first offered before the drain
+began, because its sender holds it until the handshake. The tag of a Q or KV
+slot is that of the last work item written to it.
 
-The rule was checked with a scratch testbench that drives the monitor module
-alone. Posts queued or held before the drain passed, and a fifth post on a
-count of four, a post on a count added during the drain, and a job end first
-offered during the drain each failed. Under the rule, the eleven abort tests
-and window_244 pass in the default build, and abort_quantizing,
-abort_half_landed and abort_landing pass in the build without options. One
-drain of abort_quantizing (default build) took a post on a count raised before
-it, and no other drain took any.
+Query block and KV tile posts are judged by their slot counts, because the
+monitor sees the core queues' outputs but not their pushes. The monitor keeps,
+per slot and generation, the count added minus the posts taken. When a tag's
+drain begins it copies these open counts, and it adds to the copy every add of
+the tag that was offered before the drain and taken during it (a committed
+hand-over). Every post of that tag taken during the drain must be paid from
+the copy, so posts already queued, held in an output register or pushed by a
+committed hand-over pass, and a fifth post on a count of four or a post on a
+count first offered in the drain fails. A job-end marker carries no count and
+passes at any time in the drain. No post of any kind may be taken for a tag
+while ``stmu_cmd_drained`` is high for it, or between the fall of its drain
+bit and the next job of that tag.
+
+For every drain the monitor prints the posts it took on counts raised before
+it, the adds offered before it and taken in it, and the job-end markers first
+offered in it, with the cycles from the tag's last add to the drain.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
@@ -1032,10 +1032,3 @@ We took the following readings where the specification is silent.
   field, the V field, then noise, gain and offset for Q, K and V in turn.
   With these choices the figures match the float pre-check to the second
   decimal.
-* The drain rule for core posts (Microarchitecture, Tile manager) lets posts
-  of a hand-over that has already added its slot count go on to the cores.
-  The stream monitor reads "added" as accepted on the slot port, so a
-  hand-over whose add was offered before the drain and accepted after it may
-  not post. It also fails a job-end marker first offered after the drain of
-  its tag began, and it takes an add or post in the cycle the drain bit rises
-  as before the drain. No test has reached the first two cases.

@@ -120,14 +120,6 @@ with its reason.
   failing). INT4 V alone still costs more than 3% on those inputs, so no
   exact preparation inside Q4K8P8V4 reaches the target, and the generator was
   not retuned.
-- The drain rule for core posts leaves three cases open in Microarchitecture,
-  Tile manager, and the stream monitor takes the strict reading of each: a
-  job-end marker pushed after the drain of its tag began, a hand-over whose
-  slot count was offered before the drain but accepted after it, and a post
-  in the cycle the drain bit rises (taken as before the drain). No test has
-  reached the first two. The monitor now follows the slot counts that each
-  hand-over raised before a drain, so the posts allowed by the specification
-  pass, and one drain of abort_quantizing takes such a post.
 - Target 2 is missed after three attempts. The full grid with one head gives
   73.48% against 80%, with the DRAM bytes at the model's minimum
   (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
