@@ -170,12 +170,11 @@ its fetches.
 * Every slot granted to the tile manager is recorded with its job tag and
   generation until the tile manager releases it.
 
-The tile manager may register ``cmd_unit_drain``, so the drain of tag ``t``
-begins for it in the cycle after bit ``t`` rises. What it offers, takes, adds
-to a slot or pushes in the cycle the bit rises counts as before the drain, and
-an item offered in that cycle is held until it is taken like any other. From
-the next cycle on, while the bit is high, the tile manager takes nothing new
-of the tag and drops what it holds:
+While ``cmd_unit_drain[t]`` is high the tile manager takes nothing new of
+tag ``t`` and drops what it holds. Every stage reads the bit in every cycle,
+so the drain begins in the cycle the bit rises and ends in the cycle it falls,
+when the tag can be given to a new job at once. An item offered before the
+bit rose is held until it is taken, as on every stream:
 
 * Both traversals stop a job of the tag. The residency stage drops its
   visits, and the tag's resident entries are no longer hit or evicted.
@@ -189,12 +188,14 @@ of the tag and drops what it holds:
   count only if its work reached the quantizer, which drops it and returns
   the decrement.
 * Post drops the tag's fetches at the head of its pending queue and keeps
-  their slots held. A hand-over is committed once it offers its count on the
-  slot port. The add is then held until the port takes it, as on every
-  stream, and the hand-over finishes its pushes after it, even when the port
-  takes the add after the drain began. A hand-over that has not offered its
-  add when the drain begins offers none and pushes nothing. Every count added
-  to a slot is therefore matched by exactly one post per core served.
+  their slots held. It clears the tag's count of done messages in every cycle
+  the bit is high, because the quantizer sends none for a draining tag, so the
+  tag's next job starts with none. A hand-over is committed once it offers its
+  count on the slot port. The add is then held until the port takes it, as on
+  every stream, and the hand-over pushes its posts in the cycles after that,
+  even when the port takes the add after the drain began. A hand-over that has not offered
+  its add when the drain begins offers none and pushes nothing. Every count
+  added to a slot is therefore matched by exactly one post per core served.
 * The posts of committed hand-overs can enter the core queues in the first
   cycles of the drain. They, and the posts already in the core queues and
   output registers, go on to the cores, which drop them and return their
