@@ -23,7 +23,11 @@ module cit_stream_monitor
     input logic       [NUM_CORES-1:0]       post_valid,
     input logic       [NUM_CORES-1:0]       post_ready,
     input core_post_t [NUM_CORES-1:0]       post,
-    input logic       [NUM_JOB_TAGS-1:0]    unit_drain
+    input logic       [NUM_CORES-1:0]       dec_valid,
+    input logic       [NUM_CORES-1:0]       dec_ready,
+    input slot_ref_t  [NUM_CORES-1:0]       dec,
+    input logic       [NUM_JOB_TAGS-1:0]    unit_drain,
+    input logic       [NUM_JOB_TAGS-1:0]    drain_settled
 );
 
   import "DPI-C" function void cit_monitor_present();
@@ -76,7 +80,18 @@ module cit_stream_monitor
   import "DPI-C" function void cit_monitor_slot_add(
     input int slot,
     input int gen,
-    input int count
+    input int count,
+    input int waited
+  );
+
+  import "DPI-C" function void cit_monitor_slot_release(
+    input int slot,
+    input int gen
+  );
+
+  import "DPI-C" function void cit_monitor_slot_dec(
+    input int slot,
+    input int gen
   );
 
   import "DPI-C" function void cit_monitor_post(
@@ -95,7 +110,10 @@ module cit_stream_monitor
     input int     int8_out
   );
 
-  import "DPI-C" function void cit_monitor_drain(input int tags);
+  import "DPI-C" function void cit_monitor_drain(
+    input int tags,
+    input int settled
+  );
 
   import "DPI-C" function void cit_monitor_offers(
     input int read_clean,
@@ -108,22 +126,30 @@ module cit_stream_monitor
   // OFFERS HELD FROM BEFORE A DRAIN
   // A sender keeps an item valid until its handshake, so an item offered before its tag's drain
   // began may still be taken afterwards. The clean flags mark such items for the harness.
-  logic                 rd_held_q;
-  logic                 rd_clean_q;
-  logic                 work_held_q;
-  logic                 work_clean_q;
-  logic [NUM_CORES-1:0] post_held_q;
-  logic [NUM_CORES-1:0] post_clean_q;
+  logic                    rd_held_q;
+  logic                    rd_clean_q;
+  logic                    work_held_q;
+  logic                    work_clean_q;
+  logic [   NUM_CORES-1:0] post_held_q;
+  logic [   NUM_CORES-1:0] post_clean_q;
+  logic                    slot_held_q;
+  int unsigned             slot_waited_q;  // cycles the operation taken now was offered before
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_held_q    <= 1'b0;
-      rd_clean_q   <= 1'b0;
-      work_held_q  <= 1'b0;
-      work_clean_q <= 1'b0;
-      post_held_q  <= '0;
-      post_clean_q <= '0;
+      rd_held_q     <= 1'b0;
+      rd_clean_q    <= 1'b0;
+      work_held_q   <= 1'b0;
+      work_clean_q  <= 1'b0;
+      post_held_q   <= '0;
+      post_clean_q  <= '0;
+      slot_held_q   <= 1'b0;
+      slot_waited_q <= 0;
     end else begin
+      slot_held_q <= slot_valid && !slot_ready;
+      if (slot_valid && !slot_ready) begin
+        slot_waited_q <= slot_held_q ? slot_waited_q + 1 : 1;
+      end
       rd_held_q   <= rd_valid && !rd_ready;
       work_held_q <= work_valid && !work_ready;
       post_held_q <= post_valid & ~post_ready;
@@ -142,8 +168,10 @@ module cit_stream_monitor
   end
 
   // ACCEPTED TRANSFERS
+  // The drain vector goes first, because the units see a drain bit in the cycle it rises
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      cit_monitor_drain(int'(unit_drain), int'(drain_settled));
       cit_monitor_offers(int'(rd_held_q && rd_clean_q), int'(work_held_q && work_clean_q),
                          int'(post_held_q & post_clean_q));
       if (job_valid && job_ready) begin
@@ -167,7 +195,16 @@ module cit_stream_monitor
 
       // A post's count is raised before its pushes, so adds go ahead of the posts of the same cycle
       if (slot_valid && slot_ready && slot_op.op == SLOT_OP_ADD) begin
-        cit_monitor_slot_add(int'(slot_op.slot), int'(slot_op.gen), int'(slot_op.count));
+        cit_monitor_slot_add(int'(slot_op.slot), int'(slot_op.gen), int'(slot_op.count),
+                             slot_held_q ? int'(slot_waited_q) : 0);
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (dec_valid[core] && dec_ready[core]) begin
+          cit_monitor_slot_dec(int'(dec[core].slot), int'(dec[core].gen));
+        end
+      end
+      if (slot_valid && slot_ready && slot_op.op == SLOT_OP_RELEASE) begin
+        cit_monitor_slot_release(int'(slot_op.slot), int'(slot_op.gen));
       end
       for (int core = 0; core < NUM_CORES; core++) begin
         if (post_valid[core] && post_ready[core]) begin
@@ -179,7 +216,6 @@ module cit_stream_monitor
                            int'(post[core].int8_out));
         end
       end
-      cit_monitor_drain(int'(unit_drain));
     end
   end
 
@@ -207,5 +243,9 @@ bind cit_top cit_stream_monitor u_stream_monitor (
     .post_valid(stmu_core_post_valid),
     .post_ready(core_stmu_post_ready),
     .post      (stmu_core_post),
-    .unit_drain(cmd_unit_drain)
+    .dec_valid (core_gbuf_dec_valid),
+    .dec_ready (gbuf_core_dec_ready),
+    .dec       (core_gbuf_dec),
+    .unit_drain(cmd_unit_drain),
+    .drain_settled(stmu_cmd_drained)
 );

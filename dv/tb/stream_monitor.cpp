@@ -1,5 +1,6 @@
 #include "stream_monitor.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "harness.h"
@@ -19,6 +20,7 @@ constexpr int kPostQBlock = 0;
 constexpr int kPostKvTile = 1;
 constexpr unsigned kStageSlotWords = 512;
 constexpr unsigned kStageSlots = 4;
+constexpr unsigned kFirstKvSlot = 8;  // four staging and four Q slots ahead of the KV slots
 constexpr unsigned kMaxMessages = 30;
 
 StreamMonitor* g_monitor = nullptr;
@@ -57,7 +59,19 @@ void StreamMonitor::reset() {
   for (auto& since : drain_since_) since = UINT64_MAX;
   slot_counts_.clear();
   for (auto& counts : drain_counts_) counts.clear();
-  for (auto& posts : drain_posts_of_tag_) posts = 0;
+  slot_tag_.clear();
+  drains.clear();
+  slot_adds.clear();
+  kv_held_.clear();
+  fetched_.clear();
+  kv_slots_held = kv_slots_held_peak = unread_posts_peak = 0;
+  adds_on_unread_slots = adds_waited = kv_refetches = refetches_while_posted = 0;
+  for (unsigned tag = 0; tag < 4; ++tag) {
+    last_add_[tag] = UINT64_MAX;
+    tag_free_[tag] = false;
+    late_behind_[tag] = 0;
+  }
+  settled_ = 0;
   quant_by_stage_.clear();
   quant_items.clear();
   quant_open_ = 0;
@@ -68,6 +82,7 @@ void StreamMonitor::on_job(int tag, bool windowed, bool d128, unsigned heads, ui
                            uint64_t v, uint64_t o, bool int8_out) {
   (void)int8_out;
   check_drain(tag, "job");
+  tag_free_[tag & 3] = false;
   auto bound = std::make_shared<Bound>();
   bound->tag = tag;
   bound->windowed = windowed;
@@ -118,6 +133,12 @@ void StreamMonitor::on_work(int tag, int kind, bool d128, int stage_slot, unsign
                             uint64_t row_valid, unsigned half_valid, int dest_slot, bool dest_upper) {
   (void)d128;
   check_drain(tag, "quantizer work", work_clean_);
+  note_event(tag);
+  if (dest_slot >= static_cast<int>(kStageSlots)) slot_tag_[dest_slot] = tag & 3;
+  if (kind != kKindQ && dest_slot >= static_cast<int>(kFirstKvSlot) && !kv_held_[dest_slot]) {
+    kv_held_[dest_slot] = true;
+    kv_slots_held_peak = std::max(kv_slots_held_peak, ++kv_slots_held);
+  }
 
   // A drain can drop a work item before its read is issued or before all of its beats land. The
   // staging slot is granted again only after that drain has settled, so such an item is retired here.
@@ -158,6 +179,7 @@ void StreamMonitor::on_read(int tag, uint64_t address, unsigned elem_beats, unsi
                             uint64_t stride0, unsigned count1, uint64_t stride1, unsigned count2,
                             uint64_t stride2, int dest_slot, unsigned dest_word_offset) {
   check_drain(tag, "read", read_clean_);
+  note_event(tag);
   PendingRead read{tag, address, elem_beats, {count0, count1, count2}, {stride0, stride1, stride2},
                    dest_word_offset};
   reads_[dest_slot].push_back(read);
@@ -246,6 +268,29 @@ void StreamMonitor::complete(PendingWork& work) {
   if (work.kind == kKindQ) {
     q_slots_[work.dest_slot][work.dest_upper ? 1 : 0] = work.content;
   } else if (work.kind == kKindK) {
+    // A tile fetched again, and whether its earlier copy still had posts queued
+    const Rows& rows = work.content.lane[0];
+    int first = -1;
+    for (int32_t token : rows.token) {
+      if (token >= 0) {
+        first = token;
+        break;
+      }
+    }
+    if (first >= 0 && work.content.job_sequence != UINT64_MAX) {
+      const std::array<uint64_t, 3> tile{work.content.job_sequence, static_cast<uint64_t>(rows.head),
+                                         static_cast<uint64_t>(first)};
+      auto earlier = fetched_.find(tile);
+      if (earlier != fetched_.end()) {
+        ++kv_refetches;
+        auto copy = k_slots_.find(earlier->second);
+        auto count = slot_counts_.find(earlier->second);
+        const bool same = copy != k_slots_.end() && copy->second.job_sequence == work.content.job_sequence &&
+                          copy->second.lane[0].head == rows.head && copy->second.lane[0].token == rows.token;
+        refetches_while_posted += same && count != slot_counts_.end() && count->second.open;
+      }
+      fetched_[tile] = work.dest_slot;
+    }
     k_slots_[work.dest_slot] = work.content;
   } else if (work.kind == kKindV) {
     v_slots_[work.dest_slot] = work.content;
@@ -286,10 +331,25 @@ void StreamMonitor::on_post(int core, int kind, int tag, int slot, int gen, bool
                             unsigned qhalf_valid, uint64_t key_valid, unsigned serve, unsigned first,
                             unsigned last, bool int8_out) {
   (void)int8_out;
+  note_event(tag);
+  const char* post_name = kind == kPostQBlock ? "query block post" : kind == kPostKvTile ? "KV tile post" : "job end";
+  if (tag_free_[tag & 3]) {
+    error(by_tag_[tag & 3].get(), std::string(post_name) + " of tag " + std::to_string(tag) + " taken by core " +
+                                      std::to_string(core) + " after the tag's drain ended and before a new job took it");
+  }
+  if (((settled_ >> (tag & 3)) & 1) && drain_since_[tag & 3] != UINT64_MAX) {
+    error(by_tag_[tag & 3].get(), std::string(post_name) + " of tag " + std::to_string(tag) + " taken by core " +
+                                      std::to_string(core) + " while the tile manager reports the tag drained");
+  }
   if (kind == kPostQBlock || kind == kPostKvTile) {
     check_drain_post(core, tag, slot, gen);
-  } else {
-    check_drain(tag, "job end", (post_clean_ >> (core & 3)) & 1);
+  } else if (DrainRecord* drain = drain_of(tag)) {
+    // A job-end marker carries no count. The cores drop it in a drain, so it may be taken at any time
+    // before the tag settles. One behind a post whose add was taken at or after the rise was pushed
+    // in the drain, because a core queue is in order and a hand-over pushes after its add.
+    ++drain->job_ends;
+    drain->job_ends_fresh += !((post_clean_ >> (core & 3)) & 1);
+    drain->job_ends_pushed += (late_behind_[tag & 3] >> (core & 3)) & 1;
   }
   Block& block = block_[core & 3];
   if (kind == kPostQBlock) {
@@ -387,16 +447,29 @@ void StreamMonitor::on_post(int core, int kind, int tag, int slot, int gen, bool
 }
 
 // ABORT DRAIN
-void StreamMonitor::on_drain(unsigned tags) {
+void StreamMonitor::on_drain(unsigned tags, unsigned settled) {
+  settled_ = settled;
   for (unsigned tag = 0; tag < 4; ++tag) {
     if ((tags >> tag) & 1) {
       if (drain_since_[tag] == UINT64_MAX) {
         drain_since_[tag] = cycle();
+        // A hand-over pushes from the cycle after its add, so an add in the cycle before the rise
+        // pushes in the drain
         drain_counts_[tag].clear();
         for (const auto& [slot, count] : slot_counts_) {
-          if (count.open) drain_counts_[tag][slot] = count;
+          if (!count.open) continue;
+          SlotCount& copy = drain_counts_[tag][slot];
+          copy = SlotCount{count.gen, count.open};
+          if (count.add_cycle + 1 == cycle()) copy.late = std::min(count.add_count, count.open);
         }
-        drain_posts_of_tag_[tag] = 0;
+        late_behind_[tag] = 0;
+        DrainRecord record;
+        record.tag = static_cast<int>(tag);
+        if (by_tag_[tag] && by_tag_[tag]->job) record.job_sequence = by_tag_[tag]->job->sequence;
+        record.rise_cycle = cycle();
+        record.last_add_cycle = last_add_[tag];
+        drain_index_[tag] = drains.size();
+        drains.push_back(record);
         for (auto& [slot, works] : works_) {
           for (PendingWork& work : works) work.drained |= work.tag == static_cast<int>(tag);
         }
@@ -407,9 +480,20 @@ void StreamMonitor::on_drain(unsigned tags) {
       }
       drained_tags_seen |= 1u << tag;
     } else {
-      if (drain_since_[tag] != UINT64_MAX && drain_posts_of_tag_[tag]) {
-        std::printf("stream monitor: tag %u drain took %llu posts on counts raised before it\n", tag,
-                    static_cast<unsigned long long>(drain_posts_of_tag_[tag]));
+      if (DrainRecord* drain = drain_of(static_cast<int>(tag))) {
+        drain->ended = true;
+        char last_add[48] = "no add before it";
+        if (drain->last_add_cycle != UINT64_MAX) {
+          std::snprintf(last_add, sizeof last_add, "%llu cycles after the tag's last add",
+                        static_cast<unsigned long long>(drain->rise_cycle - drain->last_add_cycle));
+        }
+        std::printf("stream monitor: tag %u drain at cycle %llu, %s: %u posts on counts raised before it, "
+                    "%u adds offered before it and taken in it, %u posts pushed in it, "
+                    "%u job ends (%u first offered in it, %u pushed in it), %u events in its rise cycle\n",
+                    tag, static_cast<unsigned long long>(drain->rise_cycle), last_add, drain->paid_posts,
+                    drain->committed_adds, drain->late_posts, drain->job_ends, drain->job_ends_fresh,
+                    drain->job_ends_pushed, drain->rise_events);
+        tag_free_[tag] = true;
       }
       drain_since_[tag] = UINT64_MAX;
       drain_counts_[tag].clear();
@@ -417,11 +501,71 @@ void StreamMonitor::on_drain(unsigned tags) {
   }
 }
 
+DrainRecord* StreamMonitor::drain_of(int tag) {
+  if (drain_since_[tag & 3] == UINT64_MAX || cycle() < drain_since_[tag & 3]) return nullptr;
+  return &drains[drain_index_[tag & 3]];
+}
+
+void StreamMonitor::note_event(int tag) {
+  if (drain_since_[tag & 3] == cycle()) ++drains[drain_index_[tag & 3]].rise_events;
+}
+
 // SLOT COUNTS
-void StreamMonitor::on_slot_add(int slot, int gen, unsigned count) {
+void StreamMonitor::on_slot_add(int slot, int gen, unsigned count, unsigned waited) {
   SlotCount& entry = slot_counts_[slot];
-  if (entry.gen != gen) entry = SlotCount{gen, 0};
+  if (entry.gen != gen) entry = SlotCount{gen};
+  if (slot >= static_cast<int>(kFirstKvSlot) && entry.unread) ++adds_on_unread_slots;
   entry.open += count;
+  entry.unread += count;
+  entry.add_cycle = cycle();
+  entry.add_count = count;
+  if (slot >= static_cast<int>(kFirstKvSlot)) unread_posts_peak = std::max(unread_posts_peak, entry.unread);
+
+  // Staging adds go with their work item, which is checked on its own stream
+  auto owner = slot_tag_.find(slot);
+  if (slot < static_cast<int>(kStageSlots) || owner == slot_tag_.end()) return;
+  const int tag = owner->second;
+  note_event(tag);
+  last_add_[tag] = cycle();
+  SlotAdd add;
+  add.cycle = cycle();
+  if (by_tag_[tag] && by_tag_[tag]->job) add.job_sequence = by_tag_[tag]->job->sequence;
+  add.slot = slot;
+  add.count = count;
+  add.waited = waited;
+  slot_adds.push_back(add);
+  adds_waited += waited > 0;
+  DrainRecord* drain = drain_of(tag);
+  if (!drain) return;
+
+  // A hand-over that offered its add before the drain is committed and pushes its posts after the add
+  const uint64_t since = drain_since_[tag];
+  const uint64_t offered = cycle() - waited;
+  if (offered >= since) {
+    error(by_tag_[tag].get(), "count add of " + std::to_string(count) + " on slot " + std::to_string(slot) +
+                                  " of tag " + std::to_string(tag) + " first offered " +
+                                  std::to_string(offered - since) + " cycles after the tag's drain bit rose");
+    return;
+  }
+  SlotCount& paid = drain_counts_[tag][slot];
+  if (paid.gen != gen) paid = SlotCount{gen};
+  paid.open += count;
+  paid.late += count;
+  ++drain->committed_adds;
+}
+
+void StreamMonitor::on_slot_dec(int slot, int gen) {
+  auto entry = slot_counts_.find(slot);
+  if (entry != slot_counts_.end() && entry->second.gen == gen && entry->second.unread) --entry->second.unread;
+}
+
+void StreamMonitor::on_slot_release(int slot, int gen) {
+  (void)gen;
+  auto held = kv_held_.find(slot);
+  if (held != kv_held_.end() && held->second) {
+    held->second = false;
+    --kv_slots_held;
+  }
 }
 
 void StreamMonitor::on_offers(bool read_clean, bool work_clean, unsigned post_clean) {
@@ -432,9 +576,9 @@ void StreamMonitor::on_offers(bool read_clean, bool work_clean, unsigned post_cl
 
 void StreamMonitor::check_drain(int tag, const char* what, bool offered_before_drain) {
   const uint64_t since = drain_since_[tag & 3];
-  if (since != UINT64_MAX && cycle() > since && !offered_before_drain) {
-    error(by_tag_[tag & 3].get(), std::string(what) + " of tag " + std::to_string(tag) + " issued " +
-                                      std::to_string(cycle() - since) + " cycles into the tag's drain");
+  if (since != UINT64_MAX && cycle() >= since && !offered_before_drain) {
+    error(by_tag_[tag & 3].get(), std::string(what) + " of tag " + std::to_string(tag) + " first offered at most " +
+                                      std::to_string(cycle() - since) + " cycles after the tag's drain bit rose");
   }
 }
 
@@ -446,11 +590,18 @@ void StreamMonitor::check_drain_post(int core, int tag, int slot, int gen) {
   if (entry != slot_counts_.end() && entry->second.gen == gen && entry->second.open) --entry->second.open;
 
   const uint64_t since = drain_since_[tag & 3];
-  if (since == UINT64_MAX || cycle() <= since) return;
+  if (since == UINT64_MAX || cycle() < since) return;
   auto paid = drain_counts_[tag & 3].find(slot);
   if (paid != drain_counts_[tag & 3].end() && paid->second.gen == gen && paid->second.open) {
+    // The posts of earlier adds leave a slot's queue entries first
+    DrainRecord& drain = drains[drain_index_[tag & 3]];
+    if (paid->second.open <= paid->second.late) {
+      --paid->second.late;
+      ++drain.late_posts;
+      late_behind_[tag & 3] |= 1u << (core & 3);
+    }
     --paid->second.open;
-    ++drain_posts_of_tag_[tag & 3];
+    ++drain.paid_posts;
     ++drain_posts;
     return;
   }
@@ -610,8 +761,8 @@ void cit_monitor_land(int addr) {
   if (cit::g_monitor) cit::g_monitor->on_land(addr);
 }
 
-void cit_monitor_slot_add(int slot, int gen, int count) {
-  if (cit::g_monitor) cit::g_monitor->on_slot_add(slot, gen, static_cast<unsigned>(count));
+void cit_monitor_slot_add(int slot, int gen, int count, int waited) {
+  if (cit::g_monitor) cit::g_monitor->on_slot_add(slot, gen, static_cast<unsigned>(count), static_cast<unsigned>(waited));
 }
 
 void cit_monitor_post(int core, int kind, int tag, int slot, int gen, int head_dim_128, int half_valid,
@@ -622,8 +773,16 @@ void cit_monitor_post(int core, int kind, int tag, int slot, int gen, int head_d
   }
 }
 
-void cit_monitor_drain(int tags) {
-  if (cit::g_monitor) cit::g_monitor->on_drain(tags);
+void cit_monitor_slot_dec(int slot, int gen) {
+  if (cit::g_monitor) cit::g_monitor->on_slot_dec(slot, gen);
+}
+
+void cit_monitor_slot_release(int slot, int gen) {
+  if (cit::g_monitor) cit::g_monitor->on_slot_release(slot, gen);
+}
+
+void cit_monitor_drain(int tags, int settled) {
+  if (cit::g_monitor) cit::g_monitor->on_drain(tags, settled);
 }
 
 void cit_monitor_offers(int read_clean, int work_clean, int post_clean) {

@@ -49,6 +49,31 @@ struct QuantItem {
   bool drained = false;                // its tag was drained before its done
 };
 
+// A count add on a Q or KV slot, as the slot port took it
+struct SlotAdd {
+  uint64_t cycle = 0;
+  uint64_t job_sequence = UINT64_MAX;
+  int slot = 0;
+  unsigned count = 0;
+  unsigned waited = 0;  // cycles it was offered before it was taken
+};
+
+// One drain of a tag, from the rise of its bit to its fall
+struct DrainRecord {
+  int tag = 0;
+  uint64_t job_sequence = UINT64_MAX;  // job bound to the tag at the rise
+  uint64_t rise_cycle = 0;
+  uint64_t last_add_cycle = UINT64_MAX;  // last count add of the tag taken before the rise
+  unsigned rise_events = 0;              // reads, work items, adds and posts of the tag taken at the rise
+  unsigned paid_posts = 0;               // posts taken in the drain on counts raised before it
+  unsigned committed_adds = 0;           // adds offered before the drain and taken in it
+  unsigned late_posts = 0;               // posts pushed in the drain, by those and by an add in the cycle before
+  unsigned job_ends = 0;                 // job-end markers taken in the drain
+  unsigned job_ends_fresh = 0;           // of those, first offered in the drain
+  unsigned job_ends_pushed = 0;          // of those, behind a post paid by an add taken in the drain
+  bool ended = false;
+};
+
 void set_stream_monitor(class StreamMonitor* monitor);
 
 class StreamMonitor {
@@ -65,11 +90,13 @@ class StreamMonitor {
                unsigned half_valid, int dest_slot, bool dest_upper);
   void on_done(int kind, int dest_slot);
   void on_land(unsigned address);
-  void on_slot_add(int slot, int gen, unsigned count);
+  void on_slot_add(int slot, int gen, unsigned count, unsigned waited);
+  void on_slot_release(int slot, int gen);
+  void on_slot_dec(int slot, int gen);
   void on_post(int core, int kind, int tag, int slot, int gen, bool d128, unsigned half_valid,
                unsigned qhalf_valid, uint64_t key_valid, unsigned serve, unsigned first, unsigned last,
                bool int8_out);
-  void on_drain(unsigned tags);
+  void on_drain(unsigned tags, unsigned settled);
   void on_offers(bool read_clean, bool work_clean, unsigned post_clean);
 
   void reset();
@@ -82,6 +109,17 @@ class StreamMonitor {
   std::vector<QuantItem> quant_items;                     // every item since the last reset
   unsigned drained_tags_seen = 0;  // tags that ever had their drain bit raised
   uint64_t drain_posts = 0;        // posts taken during their tag's drain on counts raised before it
+  std::vector<DrainRecord> drains;  // every drain since the last reset
+  std::vector<SlotAdd> slot_adds;    // every add on a Q or KV slot since the last reset
+
+  // KV slot use since the last reset
+  unsigned kv_slots_held = 0;          // named by a work item and not released
+  unsigned kv_slots_held_peak = 0;
+  uint64_t adds_on_unread_slots = 0;   // adds on a KV slot with posts that no core has read yet
+  unsigned unread_posts_peak = 0;      // most posts of one KV slot added and not yet read
+  uint64_t adds_waited = 0;            // adds on Q or KV slots that the slot port kept waiting
+  uint64_t kv_refetches = 0;           // K items of a tile the job fetched before
+  uint64_t refetches_while_posted = 0;  // of those, while the earlier copy had posts not taken
   uint64_t checked_jobs = 0;
   uint64_t checked_queries = 0;
 
@@ -131,6 +169,10 @@ class StreamMonitor {
   struct SlotCount {
     int gen = -1;
     unsigned open = 0;
+    unsigned late = 0;            // of a drain's open count, posts pushed in the drain
+    unsigned unread = 0;          // added and not yet decremented by a core
+    uint64_t add_cycle = UINT64_MAX;
+    unsigned add_count = 0;
   };
   struct Block {
     bool valid = false;
@@ -147,6 +189,8 @@ class StreamMonitor {
   void complete(PendingWork& work);
   void check_drain(int tag, const char* what, bool offered_before_drain = false);
   void check_drain_post(int core, int tag, int slot, int gen);
+  void note_event(int tag);
+  DrainRecord* drain_of(int tag);
   void report_quantizer(const Job& job) const;
   uint64_t cycle() const;
 
@@ -161,10 +205,17 @@ class StreamMonitor {
   uint64_t drain_since_[4] = {UINT64_MAX, UINT64_MAX, UINT64_MAX, UINT64_MAX};
   std::map<int, SlotCount> slot_counts_;         // by slot
   std::map<int, SlotCount> drain_counts_[4];     // open counts when the tag's drain began
-  uint64_t drain_posts_of_tag_[4] = {0, 0, 0, 0};
+  std::map<int, int> slot_tag_;                  // Q and KV slots, tag of their last work item
+  std::map<int, bool> kv_held_;                  // by KV slot
+  std::map<std::array<uint64_t, 3>, int> fetched_;  // job, head and first token of a K tile, to its slot
+  uint64_t last_add_[4] = {UINT64_MAX, UINT64_MAX, UINT64_MAX, UINT64_MAX};
+  size_t drain_index_[4] = {0, 0, 0, 0};         // record of the tag's current drain
+  bool tag_free_[4] = {false, false, false, false};  // drain ended, no job of the tag taken since
+  unsigned late_behind_[4] = {0, 0, 0, 0};       // by core, tags whose drain post had a late add
   bool read_clean_ = false;   // offer taken this cycle began before its tag's drain
   bool work_clean_ = false;
   unsigned post_clean_ = 0;   // by core
+  unsigned settled_ = 0;      // stmu_cmd_drained
   std::map<int, std::deque<size_t>> quant_by_stage_;  // items waiting for beats
   size_t quant_open_ = 0;                             // first item without its done
   unsigned messages_ = 0;
