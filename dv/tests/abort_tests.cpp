@@ -446,6 +446,21 @@ Job& submit_step(Harness& h, std::vector<Job*>& jobs, const Shape& shape, const 
   return target;
 }
 
+// Aborts the target at anchor + offset, prints the K and V items of the tile at the abort's write
+// response and finishes the jobs. Returns the cycle of that response.
+uint64_t abort_tile_at(Harness& h, Job& target, unsigned tile, long k, uint64_t anchor, uint64_t offset,
+                       const char* label) {
+  h.wait_for([&] { return h.cycle() >= anchor + offset; }, offset + 1);
+  abort_job(h, target);
+  const uint64_t now = h.cycle();
+  const long v = find_item(h, target, kItemV, tile);
+  std::printf("  tile %u, %llu cycles after its %s: K %s, V %s\n", tile, static_cast<unsigned long long>(now - anchor),
+              label, item_state(h.stream_monitor.quant_items[k], now).c_str(),
+              v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
+  finish_jobs(h, 2'000'000);
+  return now;
+}
+
 // Jobs queued behind and after the target of a sweep step, taken in turn
 const Shape kBehind[] = {{1, 128, 64, 128, 128}, {1, 64, 32, 128, 128}, {3, 64, 64, 64, 64}};
 const Shape kAfter[] = {{1, 64, 32, 64, 128}, {1, 128, 128, 64, 64}};
@@ -481,17 +496,8 @@ void sweep_quantizing(Harness& h, const Shape& shape) {
       continue;
     }
     const uint64_t anchor = h.stream_monitor.quant_items[k].ready_cycle;
-    h.wait_for([&] { return h.cycle() >= anchor + offset; }, offset + 1);
-    abort_job(h, target);
-
-    // State once the abort has its write response
-    const uint64_t now = h.cycle();
-    const long v = find_item(h, target, kItemV, tile);
-    std::printf("  tile %u, %llu cycles after its K item landed: K %s, V %s\n", tile,
-                static_cast<unsigned long long>(now - anchor), item_state(h.stream_monitor.quant_items[k], now).c_str(),
-                v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
+    const uint64_t now = abort_tile_at(h, target, tile, k, anchor, offset, "K item landed");
     held += quantizing(h, target, now);
-    finish_jobs(h, 2'000'000);
   }
   std::printf("  %u of %u aborts found an item of the job landed and without its done\n", held, kSteps);
   if (held == 0) h.fail("no abort of " + describe(shape) + " met an item in the quantizer");
@@ -638,16 +644,169 @@ void test_abort_landing(Harness& h) {
       continue;
     }
     const uint64_t anchor = h.stream_monitor.quant_items[k].accept_cycle;
-    h.wait_for([&] { return h.cycle() >= anchor + offset; }, offset + 1);
-    abort_job(h, target);
-
-    const uint64_t now = h.cycle();
-    const long v = find_item(h, target, kItemV, tile);
-    std::printf("  tile %u, %llu cycles after its K work: K %s, V %s\n", tile,
-                static_cast<unsigned long long>(now - anchor), item_state(h.stream_monitor.quant_items[k], now).c_str(),
-                v < 0 ? "not taken" : item_state(h.stream_monitor.quant_items[v], now).c_str());
-    finish_jobs(h, 2'000'000);
+    abort_tile_at(h, target, tile, k, anchor, offset, "K work");
   }
+  finish_test(h, jobs, 0);
+}
+
+// HAND-OVERS IN A DRAIN
+const DrainRecord* drain_of_job(const Harness& h, const Job& job) {
+  for (const DrainRecord& drain : h.stream_monitor.drains) {
+    if (drain.job_sequence == job.sequence) return &drain;
+  }
+  return nullptr;
+}
+
+// Adds of one job's hand-overs, in the order the slot port took them
+std::vector<SlotAdd> adds_of(const Harness& h, const Job& job) {
+  std::vector<SlotAdd> adds;
+  for (const SlotAdd& add : h.stream_monitor.slot_adds) {
+    if (add.job_sequence == job.sequence) adds.push_back(add);
+  }
+  return adds;
+}
+
+// Aborts landed one cycle apart around the last slot count add of a job, the add of the hand-over
+// that posts its last KV tile. The add follows the done of the tile's K item by a delay that a run
+// without an abort gives, and the drain bit follows the abort's write by a delay that each step
+// measures for the next. Memory and register accesses make no random stalls here. The write still
+// starts up to two cycles late, and the quantizer shares the global buffer with the cores, so the
+// sweep covers more cycles than the one it aims at. Returns the drains that took a job-end marker
+// pushed after they began.
+unsigned sweep_last_handover(Harness& h, std::vector<Job*>& jobs, const Shape& shape, const Shape& behind,
+                             int first_step, int last_step) {
+  h.axil_stall_percent = 0;
+  h.axi.config.ready_stall_percent = 0;
+  h.axi.config.valid_stall_percent = 0;
+  h.axi.config.latency_jitter = 0;
+  const unsigned tile = (shape.key_length + 63) / 64 - 1;
+
+  Job& reference = submit_abortable(h, shape, "reference for the sweep");
+  jobs.push_back(&reference);
+  jobs.push_back(&submit_abortable(h, behind, "queued behind"));
+  finish_jobs(h, 2'000'000);
+  const std::vector<SlotAdd> reference_adds = adds_of(h, reference);
+  const long reference_k = find_item(h, reference, kItemK, tile);
+  if (reference_adds.empty() || reference_k < 0) {
+    h.fail("reference job has no hand-over of its last tile");
+    return 0;
+  }
+  const SlotAdd& last_add = reference_adds.back();
+  const uint64_t k_done = h.stream_monitor.quant_items[reference_k].done_cycle;
+  const uint64_t to_add = last_add.cycle - k_done;
+  std::printf("  last add (slot %d, count %u) %llu cycles after the done of the K item of tile %u\n", last_add.slot,
+              last_add.count, static_cast<unsigned long long>(to_add), tile);
+
+  uint64_t abort_delay = 5;
+  unsigned reached = 0;
+  for (int step = first_step; step <= last_step; ++step) {
+    Job& target = submit_abortable(h, shape, "to be aborted at its last hand-over");
+    jobs.push_back(&target);
+    jobs.push_back(&submit_abortable(h, behind, "queued behind"));
+    long k = -1;
+    auto done = [&] {
+      k = find_item(h, target, kItemK, tile);
+      return (k >= 0 && h.stream_monitor.quant_items[k].done_cycle != UINT64_MAX) || target.done;
+    };
+    if (!h.wait_for(done, 2'000'000) || target.done) {
+      h.fail("the K item of the last tile never sent its done before the job ended");
+      finish_jobs(h, 2'000'000);
+      continue;
+    }
+    const uint64_t rise = h.stream_monitor.quant_items[k].done_cycle + to_add + step;
+    h.wait_for([&] { return h.cycle() + abort_delay >= rise; }, to_add + 64);
+    const uint64_t written = h.cycle();
+    abort_job(h, target);
+    finish_jobs(h, 2'000'000);
+
+    const DrainRecord* drain = drain_of_job(h, target);
+    if (!drain) {
+      h.fail("no drain for the abort of a running job");
+      continue;
+    }
+    abort_delay = drain->rise_cycle - written;
+    const std::vector<SlotAdd> adds = adds_of(h, target);
+    char where[64] = "before its last add";
+    if (adds.size() == reference_adds.size()) {
+      std::snprintf(where, sizeof where, "%+lld cycles from its last add",
+                    static_cast<long long>(drain->rise_cycle) - static_cast<long long>(adds.back().cycle));
+    }
+    std::printf("  step %+d: drain rose %llu cycles after the abort's write began, %s; %u posts pushed in it, "
+                "%u job ends (%u pushed in it), %u adds offered before it and taken in it\n",
+                step, static_cast<unsigned long long>(abort_delay), where, drain->late_posts, drain->job_ends,
+                drain->job_ends_pushed, drain->committed_adds);
+    reached += drain->job_ends_pushed > 0;
+  }
+  return reached;
+}
+
+// A drain that rises while the last hand-over of a job pushes its posts, so the job-end marker
+// behind them is pushed in the drain (Microarchitecture, Tile manager)
+void test_abort_job_end(Harness& h) {
+  start_sweep(h, 120);
+  std::vector<Job*> jobs;
+  const unsigned reached = sweep_last_handover(h, jobs, {1, 128, 64, 512, 128}, {1, 64, 32, 128, 128}, -4, 7);
+  std::printf("  %u drains took a job-end marker pushed after they began\n", reached);
+  if (!reached) h.fail("no drain took a job-end marker pushed after it began");
+  finish_test(h, jobs, 0);
+}
+
+// A drain that rises while a hand-over's slot count add is offered and not yet taken, so the add is
+// taken in the drain and its posts go on to the cores (Microarchitecture, Tile manager). The slot
+// port keeps an add waiting only when another operation takes it, which dense jobs, whose hand-overs
+// are hundreds of cycles apart, hardly meet. Windowed jobs whose window covers the grid hand over
+// hits back to back once the first group has made every tile resident, so each round aborts such a
+// job at a different point of its hits until a drain takes a waiting add.
+void test_abort_handover(Harness& h) {
+  start(h);
+  use_window_key_sets(h);
+  h.axil_stall_percent = 0;
+  std::vector<Job*> jobs;
+  constexpr unsigned kRounds = 8;
+  unsigned reached = 0, rounds = 0;
+  for (; rounds < kRounds && reached < 2; ++rounds) {
+    Job& target = submit_window(h, 1, 128, 64, window_shape({8, 8, 16}, {2, 2}, {8, 8, 8}, {0, 0}),
+                                "whole grid, to be aborted among its hits");
+    jobs.push_back(&target);
+    jobs.push_back(&submit_abortable(h, {1, 128, 64, 128, 128}, "queued behind"));
+    if (!CIT_HAS_STA) continue;
+
+    // The first group fetches all 16 tiles, and every later add is a hit's
+    const size_t before = h.stream_monitor.slot_adds.size();
+    auto hits = [&] { return adds_of(h, target).size() >= 20 + 6 * rounds || target.done; };
+    if (!h.wait_for(hits, 2'000'000) || target.done) {
+      h.fail("round " + std::to_string(rounds) + ": the windowed job ended before its hits");
+      finish_jobs(h, 2'000'000);
+      continue;
+    }
+    h.run(h.random() % 64);
+    abort_job(h, target);
+    finish_jobs(h, 2'000'000);
+    unsigned waited = 0;
+    for (size_t index = before; index < h.stream_monitor.slot_adds.size(); ++index) {
+      waited += h.stream_monitor.slot_adds[index].waited > 0;
+    }
+    const DrainRecord* drain = drain_of_job(h, target);
+    if (!drain) {
+      h.fail("no drain for the abort of a running windowed job");
+      continue;
+    }
+    std::printf("  round %u: %u adds of the round kept waiting by the slot port; the drain took %u adds offered "
+                "before it, %u posts on counts raised before it, %u job ends (%u pushed in it)\n",
+                rounds, waited, drain->committed_adds, drain->paid_posts, drain->job_ends, drain->job_ends_pushed);
+    reached += drain->committed_adds > 0;
+  }
+  finish_jobs(h, 2'000'000);
+  if (!CIT_HAS_STA) {
+    for (Job* job : jobs) {
+      if (job->descriptor.windowed() && job->record_status != kStatusInvalid) h.fail("windowed job did not complete invalid");
+    }
+    std::printf("  windowed jobs completed invalid without the windowing build, no drain\n");
+    h.check_counters();
+    return;
+  }
+  std::printf("  %u of %u rounds had a drain take a slot count add offered before it began\n", reached, rounds);
+  if (!reached) h.fail("no drain took a slot count add offered before it began");
   finish_test(h, jobs, 0);
 }
 
@@ -666,6 +825,8 @@ void add_abort_tests(TestMap& tests) {
   tests["abort_quantizing_d64"] = test_abort_quantizing_d64;
   tests["abort_half_landed"] = test_abort_half_landed;
   tests["abort_landing"] = test_abort_landing;
+  tests["abort_job_end"] = test_abort_job_end;
+  tests["abort_handover"] = test_abort_handover;
 }
 
 }  // namespace cit
