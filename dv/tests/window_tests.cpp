@@ -304,6 +304,152 @@ void test_window_whole(Harness& h) {
   finish_window(h, h.watchdog_job_cycles + 1000);
 }
 
+// KV SLOT USE
+// Without the windowing build every windowed job completes invalid, and a test checks only that.
+bool windowed_built(Harness& h, const std::vector<Job*>& jobs) {
+  if (CIT_HAS_STA) return true;
+  for (const Job* job : jobs) {
+    if (!job->descriptor.windowed()) continue;
+    if (job->record_status != kStatusInvalid) h.fail("windowed job without the windowing build did not complete invalid");
+    if (job->first_data_read_cycle != UINT64_MAX || job->bytes_written) h.fail("windowed job without the windowing build moved data");
+  }
+  std::printf("  windowed jobs completed invalid without the windowing build\n");
+  return false;
+}
+
+void report_slots(const Harness& h) {
+  const StreamMonitor& m = h.stream_monitor;
+  std::printf("[slots] %u of %u KV slots held at most, %llu adds on a KV slot whose earlier posts were not all read, "
+              "at most %u posts of one slot unread, %llu of %zu adds kept waiting by the slot port, %llu tiles fetched "
+              "again (%llu while the earlier copy had posts queued)\n",
+              m.kv_slots_held_peak, kNumKvSlots, static_cast<unsigned long long>(m.adds_on_unread_slots),
+              m.unread_posts_peak, static_cast<unsigned long long>(m.adds_waited), m.slot_adds.size(),
+              static_cast<unsigned long long>(m.kv_refetches), static_cast<unsigned long long>(m.refetches_while_posted));
+}
+
+// Hits on tiles whose earlier posts are not yet read: a line of (1,8,8) tiles along T with windows
+// of 2 and 3 tiles and groups of 8 query tiles, so the last tiles of one group's box open the next
+// group's box one or two visits later, while the cores still copy them for their earlier posts
+void test_window_queued_hits(Harness& h) {
+  start(h);
+  window_setup(h);
+  std::vector<Job*> jobs;
+  jobs.push_back(&submit_window(h, {1, 128, 64, window_shape({24, 8, 8}, {0, 3}, {2, 1, 1}, {3, 0})}));
+  jobs.push_back(&submit_window(h, {2, 64, 32, window_shape({16, 8, 8}, {0, 3}, {3, 1, 1}, {3, 0})}));
+  finish_jobs(h, 2'000'000);
+  if (!windowed_built(h, jobs)) return;
+  finish_window(h, 1000);
+  report_slots(h);
+  if (h.stream_monitor.present && h.stream_monitor.adds_on_unread_slots == 0) {
+    h.fail("no resident tile was hit while its earlier posts were unread");
+  }
+}
+
+// Reuse beyond the KV slots: 3x3x6 tiles of (4,4,4) with a window of (2,2,2), so a group's union
+// box is 24 tiles and the residency fills every KV slot over the groups. Optimal replacement then
+// evicts tiles that a later group visits again.
+void test_window_reuse(Harness& h) {
+  start(h);
+  window_setup(h);
+  std::vector<Job*> jobs;
+  WindowCase c{1, 128, 64, window_shape({12, 12, 24}, {2, 2}, {2, 2, 2}, {0, 0})};
+  Descriptor probe;
+  probe.set_windowed(c.heads, c.head_dim, c.group, c.shape);
+  const MinimumBytes minimum = minimum_bytes(probe);
+  const MemberBytes& best = minimum.members[minimum.best];
+  c.shape.group_log2 = {best.group_log2[0], best.group_log2[1], best.group_log2[2]};
+  std::printf("  model: %llu KV misses per unit over %u tiles with %u slots\n",
+              static_cast<unsigned long long>(best.kv_misses), window_geometry(probe).tile_count(), kNumKvSlots);
+  jobs.push_back(&submit_window(h, c));
+  finish_jobs(h, 3'000'000);
+  if (!windowed_built(h, jobs)) return;
+  finish_window(h, 1000);
+  report_slots(h);
+  const StreamMonitor& m = h.stream_monitor;
+  if (m.present) {
+    if (m.kv_slots_held_peak != kNumKvSlots) h.fail("the job never held every KV slot");
+    if (m.kv_refetches == 0) h.fail("no evicted tile was fetched again");
+  }
+}
+
+// A window that covers the whole grid: 2x2x4 tiles of (4,4,4), the last T tile half full, and a
+// window of (8,8,8), so every group visits all 16 tiles and every visit after the first group is a
+// hit, so the tile manager runs ahead of the cores on hits.
+void test_window_cover(Harness& h) {
+  start(h);
+  window_setup(h);
+  std::vector<Job*> jobs;
+  jobs.push_back(&submit_window(h, {1, 128, 64, window_shape({6, 8, 16}, {2, 2}, {8, 8, 8}, {0, 0})}));
+  jobs.push_back(&submit_window(h, {2, 64, 32, window_shape({5, 8, 8}, {1, 3}, {8, 8, 8}, {1, 0})}));
+  finish_jobs(h, 3'000'000);
+  if (!windowed_built(h, jobs)) return;
+  finish_window(h, 1000);
+  report_slots(h);
+}
+
+// Aborts of a windowed job with KV fetches in flight: one while the residency still fills, one once
+// every KV slot has been held and misses evict, each followed by a windowed and a dense job
+void test_window_abort_misses(Harness& h) {
+  start(h);
+  window_setup(h);
+  h.axi.config.read_latency = 250;
+  std::vector<Job*> jobs;
+  const WindowShape shape = window_shape({12, 12, 24}, {2, 2}, {2, 2, 2}, {0, 0});
+  for (unsigned round = 0; round < 2; ++round) {
+    const TensorLayout layout = h.allocate(1, 128, 12 * 12 * 24, 12 * 12 * 24);
+    h.fill_gaussian(layout.q, 1, 12 * 12 * 24, 128, layout.token_stride, layout.q_head_stride, 1.5, 0.2);
+    h.fill_gaussian(layout.k, 1, 12 * 12 * 24, 128, layout.token_stride, layout.kv_head_stride, 1.0, 0.0);
+    h.fill_gaussian(layout.v, 1, 12 * 12 * 24, 128, layout.token_stride, layout.kv_head_stride, 1.0, 0.1);
+    const Descriptor descriptor = h.windowed_descriptor(layout, 1, 128, 64, shape);
+    h.fill_output(descriptor, 0x5A);
+    std::printf("  submit windowed 12x12x24 tokens, (4,4,4) tiles, window (2,2,2), to be aborted\n");
+    Job& target = h.submit(descriptor);
+    jobs.push_back(&target);
+    if (!CIT_HAS_STA) continue;
+    prepare_window_keys(h, target);
+
+    // KV items of the job taken by the quantizer and without their done, and a read of the job outstanding
+    auto misses_in_flight = [&] {
+      unsigned open = 0;
+      for (const QuantItem& item : h.stream_monitor.quant_items) {
+        open += item.job_sequence == target.sequence && item.kind != 0 && item.done_cycle == UINT64_MAX;
+      }
+      return open > 0 && target.pending_reads > 0;
+    };
+    // Once every KV slot has been held in the job, each further miss evicts
+    h.stream_monitor.kv_slots_held_peak = h.stream_monitor.kv_slots_held;
+    auto ready = [&] {
+      if (target.done) return true;
+      if (round == 0) return target.last_tile_posts >= 4 && misses_in_flight();
+      return h.stream_monitor.kv_slots_held_peak == kNumKvSlots && misses_in_flight();
+    };
+    if (!h.wait_for(ready, 3'000'000) || target.done) {
+      h.fail("round " + std::to_string(round) + ": the job ended before the abort point");
+      continue;
+    }
+    unsigned open = 0;
+    for (const QuantItem& item : h.stream_monitor.quant_items) {
+      open += item.job_sequence == target.sequence && item.kind != 0 && item.done_cycle == UINT64_MAX;
+    }
+    std::printf("  abort at cycle %llu with %u KV items in the quantizer or landing, %u reads of the job outstanding, "
+                "%u KV slots held, %llu tiles fetched again so far\n",
+                static_cast<unsigned long long>(h.cycle()), open, target.pending_reads, h.stream_monitor.kv_slots_held,
+                static_cast<unsigned long long>(h.stream_monitor.kv_refetches));
+    target.must_abort = true;
+    h.abort(target.ring_index);
+    jobs.push_back(&submit_window(h, {1, 128, 32, window_shape({4, 8, 16}, {1, 2}, {2, 1, 2}, {0, 1})}));
+    jobs.push_back(&submit_shape(h, {1, 128, 64, 256, 192}));
+    finish_jobs(h, 5'000'000);
+    if (target.record_status != kStatusAborted) h.fail("aborted windowed job has record status " + std::to_string(target.record_status));
+    h.check_output_untouched(target, 0x5A, false);
+  }
+  finish_jobs(h, 5'000'000);
+  if (!windowed_built(h, jobs)) return;
+  if (h.stream_monitor.present && !h.stream_monitor.drained_tags_seen) h.fail("no tag was drained");
+  finish_window(h, 1000);
+  report_slots(h);
+}
+
 // Minimal build: windowed and INT8-output descriptors complete with status invalid and move no data
 void test_options_invalid(Harness& h) {
   start(h);
@@ -436,6 +582,10 @@ void add_window_tests(TestMap& tests) {
   tests["window_d64"] = test_window_d64;
   tests["window_mixed"] = test_window_mixed;
   tests["window_whole"] = test_window_whole;
+  tests["window_queued_hits"] = test_window_queued_hits;
+  tests["window_reuse"] = test_window_reuse;
+  tests["window_cover"] = test_window_cover;
+  tests["window_abort_misses"] = test_window_abort_misses;
   tests["options_invalid"] = test_options_invalid;
   tests["perf_window"] = test_perf_window;
 }
