@@ -101,12 +101,13 @@ only, and that no read, work item or post of a tag is issued while its drain
 bit is set.
 
 The drain check follows the drain rule of Microarchitecture, Tile manager.
-The monitor judges each handshake against the drain vector of the cycle
-before, because the tile manager may register it, so an event in the cycle a
-drain bit rises counts as before the drain. A read, work item or slot count
-add of a draining tag passes only if it was first offered before the drain
-began, because its sender holds it until the handshake. The tag of a Q or KV
-slot is that of the last work item written to it.
+At each rising edge the monitor samples the drain vector that the units saw
+in the cycle before the edge, and it takes the vector ahead of that edge's
+handshakes. A read, work item or slot count add of a draining tag passes only
+if its valid was held from before the cycle in which the bit rose, because
+its sender holds it until the handshake. A handshake at the edge that first
+shows a bit high is judged the same way. The tag of a Q or KV slot is that of
+the last work item written to it.
 
 Query block and KV tile posts are judged by their slot counts, because the
 monitor sees the core queues' outputs but not their pushes. The monitor keeps,
@@ -124,6 +125,40 @@ bit and the next job of that tag.
 For every drain the monitor prints the posts it took on counts raised before
 it, the adds offered before it and taken in it, and the job-end markers first
 offered in it, with the cycles from the tag's last add to the drain.
+
+A job-end marker counts as pushed in the drain when its core took it after a
+post whose add was taken in the drain or in the cycle before the bit rose,
+because a core queue is in order and a hand-over pushes in the cycles after
+its add. The monitor also counts, for the windowed tests, the KV slots held at
+once, the adds on a KV slot whose earlier posts no core has read (from the
+cores' decrements), the most such posts on one slot, the adds that the slot
+port kept waiting and the tiles fetched again.
+
+On this release's RTL (seed 1, both builds) every drain of the abort and
+windowed tests passes the rule (``make test-top``, ``make test-top-minimal``), and no handshake of a draining tag falls on
+the edge where its bit rises. Three of the new tests did not reach their
+cases, and they are listed under Known issues.
+
+* The slot port took every add on a Q or KV slot in the cycle it was offered:
+  0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 115 in
+  window_abort_misses and none in the eight rounds of abort_handover, whose
+  drains took 28 to 96 posts each on counts raised before them. A committed
+  hand-over whose add is taken after the rise therefore does not occur at the
+  ports of this design, and abort_handover fails on it.
+* In abort_job_end the drains rose 11 to 23 cycles after the job's last add
+  or before it, never in the cycle after it, because the delay from the last
+  K done to that add was shorter in the aborted runs than in the run that
+  timed it. Each of those drains took the four job-end markers already
+  queued, and none took a marker pushed after it began. One drain of
+  abort_handover rose in the cycle after an add, and its two posts were
+  pushed in the drain.
+* window_queued_hits did not reach its hit (at most 2 posts of a slot
+  unread), because the next group's query blocks are quantized before its
+  first KV visit, and it is listed under Known issues. window_reuse and
+  window_cover reach the case with 50 and 44 such hits and at most 4 and 6
+  posts of one slot unread, against a count that holds 7. window_reuse held
+  all 30 KV slots and fetched 6 tiles again, as many as the model's optimal
+  replay.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
@@ -196,6 +231,18 @@ window_mixed         windowed and dense jobs with fences in a ring of eight,  mo
                      latency, jitter, bandwidth caps and stalls
 window_whole         a window of (8,8,8) over 32 tiles of (4,4,4), one more   residency and eviction with every tile in
                      than the KV slots, under a job watchdog                  use; ``CIT_WHOLE_GRID=1`` runs 32x32x32
+window_queued_hits   lines of (1,8,8) tiles along T with windows of 2 and 3    hit on a tile whose earlier posts are queued
+                     tiles and groups of 8 query tiles, d = 128 and d = 64
+                     with two heads (both builds)
+window_reuse         3x3x6 tiles of (4,4,4), window (2,2,2), group from the   every KV slot held, evicted tiles visited and
+                     model's best member (both builds)                        fetched again
+window_cover         windows of (8,8,8) over 2x2x4 tiles of (4,4,4) with a    every visit after the first group a hit
+                     half tile in T, and over 3x1x2 tiles of (2,8,4) at
+                     d = 64 with two heads (both builds)
+window_abort_misses  two aborts of a windowed job of 3x3x6 tiles with KV      drain with misses in flight, once with
+                     items in the quantizer and reads outstanding, one while  misses that evict, next windowed and dense
+                     the residency fills and one once every KV slot has been  jobs bit-exact
+                     held, read latency 250 (both builds)
 int8_output          INT8 rows at d = 64 (odd heads) and 128, every group     codes, scales and zero padding, zero rows,
                      size, all-zero rows, one large lane, partial blocks, a   large values, bytes between rows untouched
                      padded token stride, BF16 jobs between them
@@ -295,6 +342,16 @@ abort_landing        ten aborts of a d = 128 job with Lk = 320, swept from    ab
                      its V item as timed in a run without an abort, each with
                      the jobs behind and after it of abort_quantizing (both
                      builds)
+abort_job_end        twelve aborts of a d = 128 job with Lq = 512 and Lk =    job-end marker pushed in a drain
+                     128 (four cores), aimed one cycle apart from 4 cycles
+                     before to 7 after its last slot count add, as timed
+                     from the done of its last K item in a run without an
+                     abort, with no random stalls on the memory and register
+                     ports (both builds)
+abort_handover       up to eight aborts of a windowed job whose window of     slot count add offered before the drain and
+                     (8,8,8) covers 2x2x4 tiles of (4,4,4), each at another   taken in it
+                     point among its hits, until two drains have taken an
+                     add offered before them
 long_query           Lq = 32,768 against Lk = 100                             256 query blocks
 long_key             Lk = 32,768 against one query block                      512 tiles in one block
 perf                 d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1
@@ -309,11 +366,13 @@ simulation, and runs every test above except ``long_query``, ``long_key``,
 ``perf`` and ``perf_window``, which ``make perf`` runs outside CI, and
 ``options_invalid``. ``make test-top-minimal`` runs smoke, shapes_d64,
 corners, errors, threshold, multipass, options_invalid, registers,
-descriptor_fields, address_range, the four abort tests marked "both builds"
-and the six rotation and V middle tests (rotation_outliers to
+descriptor_fields, address_range, the abort and windowed tests marked "both
+builds" and the six rotation and V middle tests (rotation_outliers to
 rotation_zero) on the build with every option removed,
 where the model has no zero detector and address_range and vmid_partial leave
-out their windowed jobs.
+out their windowed jobs. There window_queued_hits, window_reuse, window_cover
+and window_abort_misses only check that their windowed jobs complete invalid
+and move no data.
 
 Requirements against the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

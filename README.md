@@ -82,8 +82,8 @@ listed under Known issues.
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 53 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 12 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All pass | `make test-top` |
-| top-level tests, all options 0 | bit-exact | 20 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 4 abort tests and the 6 rotation and V-middle tests. All pass | `make test-top-minimal` |
+| top-level tests, default build | bit-exact | 59 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 10 windowed (hits on unread tiles, every KV slot held, evicted tiles fetched again, a window over the whole grid, an abort with misses in flight among them), 2 INT8-output, 14 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All are bit-exact, and abort_job_end, abort_handover and window_queued_hits fail because they do not reach the cases they are written for (Known issues) | `make test-top` |
+| top-level tests, all options 0 | bit-exact | 25 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 5 abort tests, 4 windowed tests whose jobs complete invalid (window_queued_hits, window_reuse, window_cover, window_abort_misses) and the 6 rotation and V-middle tests. All are bit-exact, and abort_job_end fails because it does not reach its drain case (Known issues) | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
@@ -120,6 +120,21 @@ with its reason.
   failing). INT4 V alone still costs more than 3% on those inputs, so no
   exact preparation inside Q4K8P8V4 reaches the target, and the generator was
   not retuned.
+- abort_job_end and abort_handover do not reach the drain cases they are
+  written for, so both fail and are listed in `TOP_KNOWN_FAILING`
+  (Verification, Testbench). The slot port takes every hand-over's count add
+  in the cycle it is offered, so no drain takes an add offered before it
+  (0 of 445 adds waited in the windowed tests), and the aim of abort_job_end
+  at the cycle after a job's last add missed by 11 to 23 cycles, so no
+  job-end marker was seen pushed after its drain began. Every drain of these
+  tests passes the drain rule.
+- window_queued_hits does not reach the hit it is written for, so it fails
+  and is listed in `TOP_KNOWN_FAILING`. Its line of tiles along T has a
+  group's last KV tile open the next group's box, but the next group's query
+  blocks are quantized first, so the cores have read the tile before it is
+  hit again (at most 2 posts of a slot unread). window_reuse and window_cover
+  reach the case (50 and 44 hits on a slot with unread posts, at most 4 and 6
+  posts unread, against a count that holds 7).
 - Target 2 is missed after three attempts. The full grid with one head gives
   73.48% against 80%, with the DRAM bytes at the model's minimum
   (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
