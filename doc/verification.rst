@@ -135,7 +135,8 @@ cores' decrements), the most such posts on one slot, the adds that the slot
 port kept waiting and the tiles fetched again.
 
 On this release's RTL (seed 1, both builds) every drain of the abort and
-windowed tests passes the rule (``make test-top``, ``make test-top-minimal``), and no handshake of a draining tag falls on
+windowed tests passes the rule (the tests of ``make test-top`` and ``make
+test-top-minimal`` run one by one on their builds), and no handshake of a draining tag falls on
 the edge where its bit rises. Three of the new tests did not reach their
 cases, and they are listed under Known issues.
 
