@@ -136,9 +136,9 @@ port kept waiting and the tiles fetched again.
 
 On this release's RTL (seed 1, both builds) every drain of the abort and
 windowed tests passes the rule (the tests of ``make test-top`` and ``make
-test-top-minimal`` run one by one on their builds), and no handshake of a draining tag falls on
-the edge where its bit rises. Three of the new tests did not reach their
-cases, and they are listed under Known issues.
+test-top-minimal`` run one by one on their builds), and no handshake of a
+draining tag falls on the edge where its bit rises. Three of the new tests did
+not reach their cases, and they are listed under Known issues.
 
 * The slot port took every add on a Q or KV slot in the cycle it was offered:
   0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 115 in
