@@ -55,6 +55,21 @@ module cit_kvq_rotate
     return (a > b) ? a : b;
   endfunction
 
+  // The last beat's maximum is on the path into the first side register, so it is a balanced
+  // tree.
+  function automatic logic [7:0] beat_exponent(gbuf_word_t data);
+    logic [BLOCK_LANES-1:0][7:0] level;
+    for (int lane = 0; lane < BLOCK_LANES; lane++) begin
+      level[lane] = data[16*lane+7+:8];
+    end
+    for (int width = BLOCK_LANES / 2; width > 0; width = width / 2) begin
+      for (int lane = 0; lane < width; lane++) begin
+        level[lane] = exponent_max(level[lane], level[lane+width]);
+      end
+    end
+    return level[0];
+  endfunction
+
   // ROW BUFFER AND EXPONENT MAXIMA
   // A row leaves as eight consecutive beats from the cycle its last beat arrives. The next row's
   // beat b arrives at the earliest in the cycle after beat b was read, so one bank is enough.
@@ -67,19 +82,20 @@ module cit_kvq_rotate
   gbuf_word_t [ROW_BEATS-1:0] row_data_q;
   kvq_word_meta_t [ROW_BEATS-1:0] row_meta_q;
   logic [1:0][7:0] fill_exponent_q;  // per half row, beats 0..3 and 4..7
+  logic [7:0] fill_exponent_both;
   logic row_complete;
-  logic [1:0][7:0] row_exponent;
+  logic [7:0] row_exponent_upper;
+  logic [7:0] row_exponent_whole;
 
   assign in_item = item_table[in_entry.meta.seq];
   assign row_complete = in_valid && (in_entry.meta.block == 3'(ROW_BEATS - 1));
 
+  // The half-row maxima are merged beside the last beat's tree.
   always_comb begin
-    in_exponent = '0;
-    for (int lane = 0; lane < BLOCK_LANES; lane++) begin
-      in_exponent = exponent_max(in_exponent, in_entry.data[16*lane+7+:8]);
-    end
-    row_exponent[0] = fill_exponent_q[0];
-    row_exponent[1] = exponent_max(fill_exponent_q[1], in_exponent);
+    in_exponent = beat_exponent(in_entry.data);
+    fill_exponent_both = exponent_max(fill_exponent_q[0], fill_exponent_q[1]);
+    row_exponent_upper = exponent_max(fill_exponent_q[1], in_exponent);
+    row_exponent_whole = exponent_max(fill_exponent_both, in_exponent);
   end
 
   always_ff @(posedge clk) begin
@@ -96,6 +112,8 @@ module cit_kvq_rotate
   end
 
   // ROW READ-OUT
+  // The read-out register keeps the alignment exponent of each half row, the whole row's
+  // maximum in both halves at d = 128.
   logic leave_active_q;
   logic [2:0] leave_beat_q;
   logic [1:0][7:0] leave_exponent_q;
@@ -104,18 +122,19 @@ module cit_kvq_rotate
   logic leave_shift_4_q;
   logic leave_valid;
   logic [2:0] leave_beat;
-  logic [1:0][7:0] leave_exponent;
+  logic [1:0][7:0] row_head_exponent;
   logic leave_rotate;
   logic leave_split;
   logic leave_shift_4;
 
   assign leave_valid = row_complete || leave_active_q;
   assign leave_beat = row_complete ? 3'd0 : leave_beat_q;
-  assign leave_exponent = row_complete ? row_exponent : leave_exponent_q;
   assign leave_rotate = row_complete ? (in_item.kind != KVQ_V) : leave_rotate_q;
   assign leave_split = row_complete ? !item_head_dim_128[in_entry.meta.seq] : leave_split_q;
   assign leave_shift_4 = row_complete ?
       ((in_item.kind == KVQ_K) && item_head_dim_128[in_entry.meta.seq]) : leave_shift_4_q;
+  assign row_head_exponent[0] = leave_split ? fill_exponent_q[0] : row_exponent_whole;
+  assign row_head_exponent[1] = leave_split ? row_exponent_upper : row_exponent_whole;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +148,7 @@ module cit_kvq_rotate
 
   always_ff @(posedge clk) begin
     if (row_complete) begin
-      leave_exponent_q <= row_exponent;
+      leave_exponent_q <= row_head_exponent;
       leave_rotate_q   <= leave_rotate;
       leave_split_q    <= leave_split;
       leave_shift_4_q  <= leave_shift_4;
@@ -145,8 +164,9 @@ module cit_kvq_rotate
   logic [7:0] leave_head_exponent;
   rotate_side_t leave_side;
 
-  assign leave_head_exponent = leave_split ? leave_exponent[leave_beat[2]] :
-      exponent_max(leave_exponent[0], leave_exponent[1]);
+  // Beat 0 of a completing row is in the lower half.
+  assign leave_head_exponent = row_complete ? row_head_exponent[0] :
+      leave_exponent_q[leave_beat_q[2]];
 
   always_comb begin
     leave_side.meta     = row_meta_q[leave_beat];
