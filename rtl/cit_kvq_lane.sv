@@ -37,31 +37,51 @@ module cit_kvq_lane
     logic [LANE_COUNT-1:0][15:0] data;
   } sub_side_t;
 
+  // OPERAND REGISTER
+  // The middles come from their RAM in the input cycle, so the subtractors start one cycle
+  // later, and the round and clamp share a stage to keep the lane latency.
+  logic operand_valid_q;
+  sub_side_t operand_side_q;
+  bf16_t [LANE_COUNT-1:0] operand_middle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_valid_q <= 1'b0;
+    end else begin
+      operand_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      operand_side_q <= '{
+          side: '{meta: in_meta, qmax: in_qmax, keep: in_keep},
+          center: in_center,
+          inverse: in_inverse,
+          data: in_data
+      };
+      operand_middle_q <= in_middle;
+    end
+  end
+
   // ELEMENT LESS MIDDLE
   // Q and K words pass the subtractors as a delay of the same length.
   logic [SUB_STAGES-1:0] sub_valid_q;
   sub_side_t [SUB_STAGES-1:0] sub_side_q;
   logic sub_enable;
   fp32_t [LANE_COUNT-1:0] sub_difference;
-  sub_side_t sub_in;
   sub_side_t sub_out;
   fp32_t [LANE_COUNT-1:0] centered;
 
-  assign sub_enable = in_valid || (sub_valid_q != '0);
-  assign sub_in = '{
-          side: '{meta: in_meta, qmax: in_qmax, keep: in_keep},
-          center: in_center,
-          inverse: in_inverse,
-          data: in_data
-      };
+  assign sub_enable = operand_valid_q || (sub_valid_q != '0);
 
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_sub
     cit_fp32_add u_sub (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (sub_enable),
-        .a    (bf16_to_fp32(in_data[lane])),
-        .b    ({~in_middle[lane][15], in_middle[lane][14:0], 16'h0000}),
+        .a    (bf16_to_fp32(operand_side_q.data[lane])),
+        .b    ({~operand_middle_q[lane][15], operand_middle_q[lane][14:0], 16'h0000}),
         .y    (sub_difference[lane])
     );
   end
@@ -70,13 +90,13 @@ module cit_kvq_lane
     if (!rst_n) begin
       sub_valid_q <= '0;
     end else if (sub_enable) begin
-      sub_valid_q <= {sub_valid_q[SUB_STAGES-2:0], in_valid};
+      sub_valid_q <= {sub_valid_q[SUB_STAGES-2:0], operand_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
     if (sub_enable) begin
-      sub_side_q <= {sub_side_q[SUB_STAGES-2:0], sub_in};
+      sub_side_q <= {sub_side_q[SUB_STAGES-2:0], operand_side_q};
     end
   end
 
@@ -123,48 +143,27 @@ module cit_kvq_lane
     end
   end
 
-  // ROUND TO INTEGER
-  // The sign is applied after the clamp.
+  // ROUND, CLAMP, SIGN AND KEY MASK
+  // The sign is applied after the clamp. A masked row reads as +0, which would code the negated
+  // middle, so its codes are forced to 0 here.
   localparam int unsigned MAG_W = QUANT_MAG_W;
 
-  logic round_valid_q;
-  lane_side_t round_side_q;
-  logic [LANE_COUNT-1:0][MAG_W-1:0] round_magnitude_q;
-  logic [LANE_COUNT-1:0] round_sign_q;
-  logic mul_out_valid;
-
-  assign mul_out_valid = mul_valid_q[MUL_STAGES-1];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      round_valid_q <= 1'b0;
-    end else begin
-      round_valid_q <= mul_out_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mul_out_valid) begin
-      round_side_q <= mul_side_q[MUL_STAGES-1];
-      for (int lane = 0; lane < LANE_COUNT; lane++) begin
-        round_magnitude_q[lane] <= quant_round_magnitude(mul_product[lane]);
-        round_sign_q[lane] <= mul_product[lane][31];
-      end
-    end
-  end
-
-  // CLAMP, SIGN AND KEY MASK
-  // A masked row reads as +0, which would code the negated middle, so its codes are forced
-  // to 0 here.
   logic clamp_valid_q;
   logic [META_W-1:0] clamp_meta_q;
   logic [LANE_COUNT-1:0][7:0] clamp_code_q;
+  logic mul_out_valid;
+  lane_side_t mul_out_side;
+  logic [LANE_COUNT-1:0][MAG_W-1:0] round_magnitude;
   logic [LANE_COUNT-1:0][7:0] clamp_magnitude;
+
+  assign mul_out_valid = mul_valid_q[MUL_STAGES-1];
+  assign mul_out_side  = mul_side_q[MUL_STAGES-1];
 
   always_comb begin
     for (int lane = 0; lane < LANE_COUNT; lane++) begin
-      clamp_magnitude[lane] = (round_magnitude_q[lane] > MAG_W'(round_side_q.qmax)) ?
-          round_side_q.qmax : round_magnitude_q[lane][7:0];
+      round_magnitude[lane] = quant_round_magnitude(mul_product[lane]);
+      clamp_magnitude[lane] = (round_magnitude[lane] > MAG_W'(mul_out_side.qmax)) ?
+          mul_out_side.qmax : round_magnitude[lane][7:0];
     end
   end
 
@@ -172,17 +171,17 @@ module cit_kvq_lane
     if (!rst_n) begin
       clamp_valid_q <= 1'b0;
     end else begin
-      clamp_valid_q <= round_valid_q;
+      clamp_valid_q <= mul_out_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (round_valid_q) begin
-      clamp_meta_q <= round_side_q.meta;
+    if (mul_out_valid) begin
+      clamp_meta_q <= mul_out_side.meta;
       for (int lane = 0; lane < LANE_COUNT; lane++) begin
-        if (!round_side_q.keep) begin
+        if (!mul_out_side.keep) begin
           clamp_code_q[lane] <= '0;
-        end else if (round_sign_q[lane]) begin
+        end else if (mul_product[lane][31]) begin
           clamp_code_q[lane] <= -clamp_magnitude[lane];
         end else begin
           clamp_code_q[lane] <= clamp_magnitude[lane];

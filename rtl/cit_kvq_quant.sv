@@ -34,7 +34,7 @@ module cit_kvq_quant
 
   localparam int unsigned WRITE_DEPTH = 16;  // stays within the flop array limit
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
-  // pick, subtract, multiply, round, clamp
+  // pick, operands, subtract, multiply, round and clamp
   localparam int unsigned LANE_LATENCY = FP_ADD_LATENCY + FP_MUL_LATENCY + 3;
   localparam int unsigned INFLIGHT_W = $clog2(LANE_LATENCY + 2);
 
