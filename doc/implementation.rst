@@ -256,10 +256,15 @@ produced the row.
      - ``elem_addr_q`` to ``agen_rd_burst_valid``
      - ``make synth UNIT=cit_dma_agen``
    * - ``cit_kvq_lane``
-     - 48,829
-     - +908.6
-     - ``in_data`` to ``g_lane[2].u_mul.part_low_s1``
+     - 114,386
+     - +981.5
+     - ``sub_side_q`` to ``g_lane[8].u_mul.part_high_s1``
      - ``make synth UNIT=cit_kvq_lane``
+   * - ``cit_kvq_rotate``
+     - 54,865
+     - +472.8
+     - ``in_entry`` to ``fill_exponent_q``
+     - ``make synth UNIT=cit_kvq_rotate``
    * - ``cit_stmu_agen``
      - 9,306
      - +1,085.9
@@ -288,6 +293,12 @@ bits registered ahead of the performance counter. Before that register the
 unit missed by 11.3 ps on the path from ``core_cmd_mac_active`` into the
 counter's 64-bit add. At +202.1 ps the performance counters keep less than a
 third of the period, so the unit must be checked again after placement.
+
+The two quantizer rows are for the timing fix of ``cit_kvq`` (Whole block,
+Runs). The lane has its V middle subtractors and their operand register
+(48,829 cells and +908.6 ps before the subtractors). The worst path of the
+rotation starts at its input port, which the budget puts 500 ps into the
+cycle. Inside ``cit_kvq`` it starts at the read unit's mask register.
 
 The scale and dequantization multipliers of ``cit_fmcu_dpu`` are sized to
 their operands (8 by 8 significand bits for the BF16 scale product, 20 by 16
@@ -628,13 +639,13 @@ generator reads the slot base, which the 432-word KV slot moves.
      - +1,096.7
      - +36.2
      - 13 min 29 s, 0.8 GB
-   * - ``cit_kvq``
-     - 756,705 and 17 macros
-     - -830.4
+   * - ``cit_kvq``, timing fix
+     - 753,792 and 17 macros
+     - +901.3
      - +47.7
-     - +879.4
+     - +1,413.0
      - -2.0
-     - 57 min 46 s, 2.6 GB
+     - 30 min 24 s, 2.7 GB
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
@@ -645,15 +656,15 @@ generator reads the slot base, which the 432-word KV slot moves.
 
 ``make synth-part UNIT=<part>`` gives each row. A part timed alone sees
 every input 500 ps after the clock edge, so its figures are the port
-budget's and not the block's. ``cit_kvq`` fails on its own (below), and so
-does ``cit_sas`` of this release, by 58.2 ps at 1,000 endpoints or more on
-the V-scale stores, as before. At 06904f9 it meets timing by 25.4 ps. Its
-worst path now runs from the P buffer read row group
-``u_issue.issue_pbuf_rd_row_group[0]`` through a single INVx1 that drives 57
-pins (280 fF, 1,810 ps) into the next-operation register
-``u_issue.next_op_q[106]``, three cells in all. Placement will buffer that
-net, but the path keeps only 1% of the period and must be checked again
-after placement.
+budget's and not the block's. The ``cit_kvq`` row is for its timing fix, run
+after the others (below). ``cit_sas`` of this release fails on its own, by
+58.2 ps at 1,000 endpoints or more on the V-scale stores, as before. At
+06904f9 it meets timing by 25.4 ps. Its worst path now runs from the P
+buffer read row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a
+single INVx1 that drives 57 pins (280 fF, 1,810 ps) into the next-operation
+register ``u_issue.next_op_q[106]``, three cells in all. Placement will
+buffer that net, but the path keeps only 1% of the period and must be
+checked again after placement.
 
 ``cit_cmd`` keeps +117.7 ps alone, less than the +202.1 ps of the earlier
 RTL. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds into the
@@ -661,27 +672,47 @@ performance counter ``u_regs.perf_count_q[255]`` through 31 cells. In the
 linked block that port is a flop of ``cit_dma``, which arrives well before
 the 500 ps of the budget (below).
 
-``cit_kvq`` was synthesized whole for the first time, with its multipliers
-and reciprocal as parts as the flow defines them (``make synth-part
-UNIT=cit_kvq``). The first run stopped after 20 minutes at the flow's check
-of inferred memories, on the packer's write queue (see the list above). The
-second run, with the raised limit, took 57 minutes 46 seconds at 2.6 GB, so
-the unit fits one Yosys run and was not split. It has 756,705 cells and 17
-macros and fails on its own:
+``cit_kvq`` was first synthesized whole on the RTL of this release, with its
+multipliers and reciprocal as parts as the flow defines them (``make
+synth-part UNIT=cit_kvq``). The first run stopped after 20 minutes at the
+flow's check of inferred memories, on the packer's write queue (see the list
+above). The second run, with the raised limit, took 57 minutes 46 seconds at
+2.6 GB, so the unit fits one Yosys run and was not split. It had 756,705
+cells and 17 macros and missed setup at WC by up to 830.4 ps at 73
+endpoints:
 
-* Setup at WC misses by up to 830.4 ps at 73 endpoints. The worst path
-  starts at the read unit's mask entry ``u_read.mask_push_entry[30]`` and
-  ends at the rotation's side register ``u_rotate.side_q[4]`` through 73
-  cells. The rotation's ``fill_exponent_q`` (14 endpoints),
-  ``leave_exponent_q`` (8) and ``side_q`` (8) miss by up to 830.4 ps, and
-  the first stage of the lane subtractors
-  ``u_quant.u_lane.g_sub[*].u_sub.magnitude_s1`` (43 endpoints) by up to
-  78.2 ps.
-* Hold at BC misses by 2.0 ps at the data pins of the match unit's data
-  queue RAM (``u_match.u_data_queue.u_ram``), the same kind of arc as in
-  ``cit_rfu`` and left to hold repair after clock-tree synthesis.
+* The worst path started at the read unit's mask entry
+  ``u_read.mask_push_entry[30]`` and ended at the rotation's side register
+  ``u_rotate.side_q[4]`` through 73 cells. The exponent maximum of a row's
+  last beat was a chain of 15 compares over its lanes, merged with the
+  half-row maxima in the same cycle. The rotation's ``fill_exponent_q`` (14
+  endpoints), ``leave_exponent_q`` (8) and ``side_q`` (8) missed by up to
+  830.4 ps.
+* The first stage of the lane subtractors
+  ``u_quant.u_lane.g_sub[*].u_sub.magnitude_s1`` (43 endpoints) missed by up
+  to 78.2 ps. The middle operand came from its RAM in the same cycle.
 
-The RTL is not changed here.
+We changed two things, and neither changes a latency or a result bit:
+
+* The beat's exponent maximum is a balanced tree of four compare levels, and
+  the two half-row maxima are merged beside it, so the last beat of a row
+  passes five compares before the side and read-out registers. The read-out
+  register keeps the resolved exponent of each half row. The rotation still
+  takes 23 cycles.
+* The lane registers its operands (elements, middles, inverse scales and
+  word fields) ahead of the subtractors, and the round and clamp share one
+  stage, so the lane still takes 7 cycles from the pick register.
+
+The row above is the run on that RTL, 30 minutes 24 seconds of Yosys on a
+machine shared with other runs. It keeps +901.3 ps of setup at WC, and no
+endpoint of the rotation or the lanes is among its ten worst:
+
+* The ten worst setup endpoints at WC are the V bounds of the landing snoop
+  (``u_work.u_land.lane_bound_q``, +901.3 ps to +901.8 ps), from the landing
+  slot register ``u_work.u_land.land_slot_q[0]`` through its buffer tree.
+* Hold at BC still misses by 2.0 ps at the data pins of the match unit's
+  data queue RAM (``u_match.u_data_queue.u_ram``), the same kind of arc as in
+  ``cit_rfu``, left to hold repair after clock-tree synthesis.
 
 Linked runs
 ~~~~~~~~~~~
@@ -794,7 +825,8 @@ core run above.
 
 Linked again with ``cit_kvq`` (``SYN_LINK_OPEN=cit_stmu``), the block's
 worst setup and hold paths are those of ``cit_kvq`` alone (-830.4 ps at WC,
--2.0 ps at BC). By 21:53 that run had given its summary and the first
+-2.0 ps at BC). That link read the ``cit_kvq`` netlist from before its timing
+fix and was not run again. By 21:53 it had given its summary and the first
 crossings of ``cit_kvq``: its packer's write queue into the crossbar queue
 of ``cit_gbuf`` keeps +1,179.6 ps, and the crossbar ready into the
 quantizer's decrement queue +1,799.1 ps. Its ten worst paths and the other
@@ -1081,13 +1113,12 @@ registered one cycle ahead of the arrays, with an enable and address flop per
 array, and the unit keeps +25.4 ps alone and in the core link. A buffer turns
 ready only after its last delayed write, so the core's cycles are unchanged.
 
-``cit_kvq``, synthesized whole for the first time, misses by 830.4 ps at WC.
-The worst path runs from the read stage's mask register
-(``u_read.mask_push_entry``) through 73 logic levels to the rotation's side
-and row exponent registers (``u_rotate.side_q``, ``fill_exponent_q``,
-``leave_exponent_q``, 30 endpoints), and 43 endpoints in the first stage of
-the lane subtractors miss by up to 78.2 ps. The row exponent must be found
-over more pipeline stages, and that change is not made yet.
+``cit_kvq`` first missed by 830.4 ps at WC, on the rotation's row exponent
+and the lane subtractors. With the exponent maximum as a balanced tree and an
+operand register ahead of the subtractors it keeps +901.3 ps alone (``make
+synth-part UNIT=cit_kvq``, Whole block, Runs), and its only miss is the
+2.0 ps of hold at BC on RAM data pins before clock-tree synthesis. The link
+of ``cit_top`` with ``cit_kvq`` was not run again.
 
 Layout
 ------
@@ -1174,7 +1205,7 @@ with the option set to 0 for the minimal build.
      - whole, both builds, as listed in ``PNR_RUNS``. It is past 40,000
        cells, and its parts have not been chosen.
    * - ``cit_kvq``
-     - not measured, ``cit_kvq_lane`` alone is 48,829
+     - 753,792 and 17 macros, ``cit_kvq_lane`` alone is 114,386
      - ``cit_kvq_lane`` with 4 of its 16 lanes (``LANE_COUNT``, set by
        ``PNR_PARAMS_cit_kvq_lane``). The lanes are identical.
    * - ``cit_gbuf``
