@@ -42,9 +42,9 @@ its ready stay high.
 
 * The quantizer's read head always wins its bank, so its data returns exactly
   ``GBUF_RD_LATENCY`` (5) cycles after the request handshake: one cycle in the
-  queue and four from the grant. Its ready drops for one cycle after it took a
-  bank that another head also asked for, so the other clients get a contested
-  bank at least every other cycle.
+  queue and four from the grant. Its ready drops for one cycle when the head of
+  another client has lost its bank to the quantizer's read in two cycles in a
+  row.
 * The other six clients share each bank by round robin. Reads of one word by
   several cores in one cycle share one bank access.
 * A core's data returns in request order, marked by ``gbuf_core_rdata_valid``,
@@ -52,6 +52,34 @@ its ready stay high.
   its head waits for the bank. The intake keeps the slot offset of each read
   in flight in a return FIFO of ``GBUF_REQ_DEPTH + GBUF_RD_LATENCY + 1`` (8)
   entries and issues a read only while that FIFO has room.
+
+The quantizer reads a staging tile in address order, and every staging slot
+starts at bank 0, so two consecutive read heads of the quantizer are never on
+the same bank. A head that loses its bank to the quantizer therefore does not
+lose it again in the next cycle, and the quantizer's ready stays high through
+a stream of reads. A core that copies a slot in step with the quantizer loses
+one cycle and then trails it by one bank. This gives the quantizer every
+cycle for its reads while four cores copy slots. The rule it replaces dropped
+the ready after every contested grant, and a core reading banks in order then
+caught up with the quantizer each time, so the two locked into a three-cycle
+pattern in which the quantizer read two words.
+
+The quantizer's writes stay in the round robin. A KV tile has 432 writes
+against 1,024 reads, and the write request queue and the quantizer's packed
+queue absorb the waits for a bank. ``make test-kvq`` measures the service
+time per KV tile with four cores copying KV slots and fails above the
+1,024-cycle budget.
+
+Because the drop needs two losses in a row and the ready is a flop, a head
+can lose its bank to the quantizer's read in at most three cycles in a row,
+and after such a run the quantizer has no head for two cycles. Round robin
+lets each of the other five shared clients win a bank at most once before a
+waiting head. A head that the write order never holds back (the DMA and the
+quantizer's writes) is therefore granted by its 16th cycle at the head. In
+the worst case the quantizer's read takes the bank in cycles 0, 2 to 4, 7 to
+9 and 12 to 14, and the six grants of the bank fall in cycles 1, 5, 6, 10, 11
+and 15. ``make formal-gbuf_xbar_wait`` proves this bound, and the buffer's
+checker asserts it in every simulation.
 
 Requests that meet on one word follow these rules:
 
@@ -323,22 +351,32 @@ it. A dropped V item gives back its scale store at once, but the scale unit
 stays busy until the last inverse entry of the item is written, and no item
 starts its scales while it is busy.
 
-The delay is ``2 (NUM_CORES + 2) + 1`` (13) cycles. The DMA discards a
+The delay is ``5 (NUM_CORES + 2) / 2 + 2`` (17) cycles. The DMA discards a
 draining tag's beats before its landing queue and at the queue head, except
 a head that it offered before the drain and still holds, so at most one beat
-of the tag is accepted after the drain rises. The buffer accepts that beat
-in the cycle after its DMA queue head is granted, within
-``2 (NUM_CORES + 2)`` cycles of the drain, because each of the other
-``NUM_CORES + 1`` shared clients wins the bank at most once before that head
-and the quantizer's read takes a contested bank in at most two cycles of
-four. One more cycle covers the landing capture register, so the drop
-follows the count of that beat.
+of the tag is accepted after the drain rises. At worst that beat waits
+behind a full DMA request queue in the global buffer, and the buffer accepts
+it in the cycle after the queue head is granted.
 
-Both rules belong to other units (the DMA landing queue and the crossbar
-arbitration), and a change to either must keep this bound. The checker
+We count from the cycle the drain rises (cycle 0), with the DMA's queue head
+already waiting for its bank. The head needs ``NUM_CORES + 2`` grants of the
+bank, one to each of the other shared clients and then its own, because
+round robin lets each of them win at most once before it. The quantizer's
+read takes the bank in at most three cycles in a row and then leaves it for
+two (Global buffer). Over every history of the quantizer's reads, the sixth
+cycle that it leaves free comes no later than cycle
+``5 (NUM_CORES + 2) / 2`` (15), with the worst case given in Global buffer.
+The beat is accepted in cycle 16, and one more cycle covers the landing
+capture register, so the drop follows the count of that beat.
+
+The bound on the queue head is proved in ``make formal-gbuf_xbar_wait``
+(the head of the DMA or of the quantizer's writes is granted by its 16th
+cycle at the head, for any requests of the other clients) and is asserted
+in the global buffer's checker. The DMA landing queue's rule is the DMA's
+own, and a change to it must keep this bound. The quantizer's checker
 asserts that no beat lands on a staging slot between its decrement and the
 next work item on it, and the late-beat abort stream of ``make test-kvq``
-lands the beat in the last cycle allowed.
+lands the beat in cycle 16 of the drain, the last cycle allowed.
 
 Core
 ----
