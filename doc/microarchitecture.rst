@@ -129,6 +129,18 @@ later releases its hold. The quantizer and the cores decrement the count when
 their reads retire. A slot is free when it is not held and its count is zero,
 and any operation that carries an old generation is dropped.
 
+The allocator registers the decrements as they enter, because the decrement
+ports arrive late in the cycle, and applies them in the next cycle. A slot
+that a decrement frees is therefore free one cycle after the handshake, and
+its generation is compared in the cycle the decrement is applied. The
+decrement readies and the op ready are high whenever the unit is out of
+reset, so they never depend on a valid. A decrement of the current generation
+that waits in the register means the slot's count is at least one, so the
+slot is neither free nor idle (``gbuf_stmu_kv_idle``) until it is applied.
+The counts have one bit more than ``REF_W``, because an add accepted while
+decrements of the slot wait in the register holds the count above what the
+readers owe for one cycle.
+
 Job flow
 --------
 

@@ -29,9 +29,12 @@ module cit_gbuf_slots
 );
 
   localparam int unsigned NUM_DECS = 1 + NUM_CORES;
+  // A count can run past what is owed by the decrements still in the input
+  // register, so it has one bit more than REF_W.
+  localparam int unsigned COUNT_W = REF_W + 1;
 
   typedef logic [NUM_SLOTS-1:0] slot_mask_t;
-  typedef logic [REF_W-1:0] count_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
   localparam slot_mask_t STAGE_SLOTS = slot_mask_t'((64'd1 << NUM_STAGE_SLOTS) - 64'd1);
   localparam slot_mask_t Q_SLOTS = slot_mask_t'(((64'd1 << NUM_Q_SLOTS) - 64'd1) << FIRST_Q_SLOT);
@@ -67,8 +70,10 @@ module cit_gbuf_slots
 
   logic                       op_valid;
   slot_mask_t                 op_target;
-  logic       [ NUM_DECS-1:0] dec_valid;
-  slot_ref_t  [ NUM_DECS-1:0] dec_ref;
+  logic       [ NUM_DECS-1:0] dec_valid_in;
+  slot_ref_t  [ NUM_DECS-1:0] dec_ref_in;
+  logic       [ NUM_DECS-1:0] dec_valid_q;
+  slot_ref_t  [ NUM_DECS-1:0] dec_ref_q;
   slot_mask_t [ NUM_DECS-1:0] dec_target;
 
   // Lowest set bit by prefix OR
@@ -162,22 +167,46 @@ module cit_gbuf_slots
 
   // OPS AND DECREMENTS
   // Every stream is accepted each cycle, so any mix of them on one slot is
-  // summed into a single count update.
+  // summed into a single count update. The readies are the reset flop alone.
   assign gbuf_stmu_slot_ready = accept_enable;
   assign gbuf_kvq_dec_ready   = accept_enable;
   assign gbuf_core_dec_ready  = {NUM_CORES{accept_enable}};
+
+  always_comb begin
+    dec_valid_in  = {core_gbuf_dec_valid, kvq_gbuf_dec_valid} & {NUM_DECS{accept_enable}};
+    dec_ref_in[0] = kvq_gbuf_dec;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      dec_ref_in[1+core] = core_gbuf_dec[core];
+    end
+  end
+
+  // DECREMENT INPUT REGISTER
+  // The decrement ports arrive late in the cycle, so they are registered before
+  // the count update and a freed slot is free one cycle later. A decrement of the
+  // current generation in this register means its count is at least one, so the
+  // slot is neither free nor idle until it is applied.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q <= '0;
+    end else begin
+      dec_valid_q <= dec_valid_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int dec = 0; dec < NUM_DECS; dec++) begin
+      if (dec_valid_in[dec]) begin
+        dec_ref_q[dec] <= dec_ref_in[dec];
+      end
+    end
+  end
 
   // Each slot compares the ids and generations itself, which keeps the
   // generation lookup off the count path. An id past the last slot decodes
   // to no slot and is dropped.
   always_comb begin
-    dec_valid  = {core_gbuf_dec_valid, kvq_gbuf_dec_valid} & {NUM_DECS{accept_enable}};
-    dec_ref[0] = kvq_gbuf_dec;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      dec_ref[1+core] = core_gbuf_dec[core];
-    end
     for (int dec = 0; dec < NUM_DECS; dec++) begin
-      dec_target[dec] = slot_mask_t'(1) << dec_ref[dec].slot;
+      dec_target[dec] = slot_mask_t'(1) << dec_ref_q[dec].slot;
     end
     op_valid  = stmu_gbuf_slot_valid && accept_enable;
     op_target = slot_mask_t'(1) << stmu_gbuf_slot_op.slot;
@@ -191,12 +220,13 @@ module cit_gbuf_slots
       count_t                add_count;
       logic                  op_hit;
       for (int dec = 0; dec < NUM_DECS; dec++) begin
-        dec_hit[dec] = dec_valid[dec] && dec_target[dec][slot]
-            && (dec_ref[dec].gen == slot_gen_q[slot]);
+        dec_hit[dec] = dec_valid_q[dec] && dec_target[dec][slot]
+            && (dec_ref_q[dec].gen == slot_gen_q[slot]);
       end
       dec_count = count_t'($countones(dec_hit));
       op_hit = op_valid && op_target[slot] && (stmu_gbuf_slot_op.gen == slot_gen_q[slot]);
-      add_count = (op_hit && stmu_gbuf_slot_op.op == SLOT_OP_ADD) ? stmu_gbuf_slot_op.count : '0;
+      add_count = (op_hit && stmu_gbuf_slot_op.op == SLOT_OP_ADD) ?
+          count_t'(stmu_gbuf_slot_op.count) : '0;
 
       slot_held_next[slot] = slot_held_q[slot]
           && !(op_hit && stmu_gbuf_slot_op.op == SLOT_OP_RELEASE);

@@ -68,6 +68,8 @@ module cit_gbuf_slots_formal
   logic                      op_fire;
   logic       [NUM_DECS-1:0] dec_fire;
   slot_ref_t  [NUM_DECS-1:0] dec_ref;
+  logic       [NUM_DECS-1:0] dec_fire_q;  // applied a cycle after the handshake
+  slot_ref_t  [NUM_DECS-1:0] dec_ref_q;
   slot_mask_t                class_slots;
   slot_mask_t                pick;
 
@@ -78,6 +80,11 @@ module cit_gbuf_slots_formal
     core_gbuf_dec_valid & gbuf_core_dec_ready, kvq_gbuf_dec_valid && gbuf_kvq_dec_ready
   };
   assign pick = u_dut.alloc_pick;
+
+  always_ff @(posedge clk) begin
+    dec_fire_q <= rst_n ? dec_fire : '0;
+    dec_ref_q  <= dec_ref;
+  end
 
   always_comb begin
     dec_ref[0] = kvq_gbuf_dec;
@@ -102,7 +109,9 @@ module cit_gbuf_slots_formal
   end
 
   // REFERENCE MODEL
-  // The count is kept two bits wider than the unit's, so a wrap shows as a mismatch.
+  // The count is kept wider than the unit's, so a wrap shows as a mismatch. A decrement is
+  // applied the cycle after its handshake, and the count owed by the readers leaves out the
+  // decrements already accepted.
   logic      model_held_q;
   wide_t     model_count_q;
   slot_gen_t model_gen_q;
@@ -112,6 +121,7 @@ module cit_gbuf_slots_formal
   logic      op_hit;
   wide_t     add_count;
   wide_t     dec_count;
+  wide_t     new_count;
   logic      model_held_next;
   wide_t     model_count_next;
   logic      watch_pick;
@@ -123,9 +133,14 @@ module cit_gbuf_slots_formal
     add_count = (op_hit && stmu_gbuf_slot_op.op == SLOT_OP_ADD) ?
         wide_t'(stmu_gbuf_slot_op.count) : '0;
     dec_count = '0;
+    new_count = '0;
     for (int dec = 0; dec < NUM_DECS; dec++) begin
-      if (dec_fire[dec] && dec_ref[dec].slot == watch_q && dec_ref[dec].gen == model_gen_q) begin
+      if (dec_fire_q[dec] && dec_ref_q[dec].slot == watch_q && dec_ref_q[dec].gen == model_gen_q)
+      begin
         dec_count = dec_count + wide_t'(1);
+      end
+      if (dec_fire[dec] && dec_ref[dec].slot == watch_q && dec_ref[dec].gen == model_gen_q) begin
+        new_count = new_count + wide_t'(1);
       end
     end
     model_held_next  = model_held_q && !(op_hit && stmu_gbuf_slot_op.op == SLOT_OP_RELEASE);
@@ -176,8 +191,8 @@ module cit_gbuf_slots_formal
       assume (!stmu_gbuf_alloc_valid || class_slots != '0);
       assume (!alloc_stalled_q || (stmu_gbuf_alloc_valid && stmu_gbuf_alloc_class == alloc_class_q));
       assume (!op_hit || (delivered_q && model_held_q));
-      assume (dec_count <= model_count_q);
-      assume (model_count_q + add_count <= wide_t'(COUNT_MAX));
+      assume (dec_count + new_count <= model_count_q);
+      assume (model_count_q + add_count - dec_count - new_count <= wide_t'(COUNT_MAX));
     end
   end
 
@@ -202,6 +217,13 @@ module cit_gbuf_slots_formal
       assert (u_dut.slot_gen_q[watch_q] == model_gen_q);
       assert (u_dut.slot_free[watch_q] == model_free);
       assert (live_q == !model_free);
+
+      // decrement input register
+      assert (u_dut.dec_valid_q == dec_fire_q);
+      for (int dec = 0; dec < NUM_DECS; dec++) begin
+        assert (!dec_fire_q[dec] || u_dut.dec_ref_q[dec] == dec_ref_q[dec]);
+      end
+      assert (dec_count <= model_count_q);
     end
   end
 
@@ -223,8 +245,8 @@ module cit_gbuf_slots_formal
         wide_t'(stmu_gbuf_slot_op.count) : '0;
     dut_dec = '0;
     for (int dec = 0; dec < NUM_DECS; dec++) begin
-      if (dec_fire[dec] && dec_ref[dec].slot == watch_q &&
-          dec_ref[dec].gen == u_dut.slot_gen_q[watch_q]) begin
+      if (dec_fire_q[dec] && dec_ref_q[dec].slot == watch_q &&
+          dec_ref_q[dec].gen == u_dut.slot_gen_q[watch_q]) begin
         dut_dec = dut_dec + wide_t'(1);
       end
     end

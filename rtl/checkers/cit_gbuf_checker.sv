@@ -52,7 +52,7 @@ module cit_gbuf_checker
     input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
 
     input logic      [   NUM_SLOTS-1:0]            slot_held_q,
-    input logic      [   NUM_SLOTS-1:0][REF_W-1:0] slot_count_q,
+    input logic      [   NUM_SLOTS-1:0][REF_W:0]   slot_count_q,
     input slot_gen_t [   NUM_SLOTS-1:0]            slot_gen_q,
     input logic      [   NUM_SLOTS-1:0]            slot_free,
     input logic      [   NUM_SLOTS-1:0]            alloc_pick,
@@ -69,7 +69,7 @@ module cit_gbuf_checker
   localparam int unsigned COUNT_MAX = (1 << REF_W) - 1;
 
   typedef logic [NUM_SLOTS-1:0] slot_mask_t;
-  typedef logic [REF_W-1:0] count_t;
+  typedef logic [REF_W:0] count_t;  // the allocator's width, one bit above REF_W
 
   // disable iff reads the asynchronous reset, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
@@ -390,7 +390,9 @@ module cit_gbuf_checker
 
   // SHADOW SLOT STATE
   // The shadow follows the ports only. A grant is applied when it appears on
-  // the grant register, the cycle after its alloc was accepted.
+  // the grant register, the cycle after its alloc was accepted, and a decrement
+  // the cycle after its handshake. The tile manager's protocol limits the count
+  // owed by the readers, which leaves out decrements already accepted.
   slot_mask_t                 shadow_held_q;
   count_t     [NUM_SLOTS-1:0] shadow_count_q;
   slot_gen_t  [NUM_SLOTS-1:0] shadow_gen_q;
@@ -413,6 +415,9 @@ module cit_gbuf_checker
 
   logic       [ NUM_DECS-1:0] dec_valid;
   slot_ref_t  [ NUM_DECS-1:0] dec_ref;
+  logic       [ NUM_DECS-1:0] dec_valid_q;
+  slot_ref_t  [ NUM_DECS-1:0] dec_ref_q;
+  slot_mask_t                 dec_pending;  // current-generation decrement not yet applied
 
   assign alloc_fire = stmu_gbuf_alloc_valid && gbuf_stmu_alloc_ready;
 
@@ -458,23 +463,30 @@ module cit_gbuf_checker
     count_overflow  = 1'b0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       int unsigned dec_total;
+      int unsigned new_total;
       int unsigned add_total;
       logic        op_hit;
       dec_total = 0;
+      new_total = 0;
       for (int dec = 0; dec < NUM_DECS; dec++) begin
-        if (dec_valid[dec] && 32'(dec_ref[dec].slot) == slot
-            && dec_ref[dec].gen == gen_granted[slot]) begin
+        if (dec_valid_q[dec] && 32'(dec_ref_q[dec].slot) == slot
+            && dec_ref_q[dec].gen == gen_granted[slot]) begin
           dec_total++;
         end
+        if (dec_valid[dec] && 32'(dec_ref[dec].slot) == slot
+            && dec_ref[dec].gen == gen_granted[slot]) begin
+          new_total++;
+        end
       end
+      dec_pending[slot] = dec_total != 0;
       op_hit = stmu_gbuf_slot_valid && gbuf_stmu_slot_ready && 32'(stmu_gbuf_slot_op.slot) == slot
           && stmu_gbuf_slot_op.gen == gen_granted[slot];
       add_total = (op_hit && stmu_gbuf_slot_op.op == SLOT_OP_ADD)
           ? 32'(stmu_gbuf_slot_op.count) : 0;
       held_next[slot] = held_granted[slot] && !(op_hit && stmu_gbuf_slot_op.op == SLOT_OP_RELEASE);
-      if (32'(count_granted[slot]) + add_total < dec_total) begin
+      if (32'(count_granted[slot]) + add_total < dec_total + new_total) begin
         count_underflow = 1'b1;
-      end else if (32'(count_granted[slot]) + add_total - dec_total > COUNT_MAX) begin
+      end else if (32'(count_granted[slot]) + add_total - dec_total - new_total > COUNT_MAX) begin
         count_overflow = 1'b1;
       end
       count_next[slot] = count_t'(32'(count_granted[slot]) + add_total - dec_total);
@@ -488,11 +500,15 @@ module cit_gbuf_checker
       shadow_gen_q       <= '0;
       alloc_fire_q       <= 1'b0;
       alloc_candidates_q <= '0;
+      dec_valid_q        <= '0;
+      dec_ref_q          <= '0;
     end else begin
       shadow_held_q  <= held_next;
       shadow_count_q <= count_next;
       shadow_gen_q   <= gen_granted;
       alloc_fire_q   <= alloc_fire;
+      dec_valid_q    <= dec_valid;
+      dec_ref_q      <= dec_ref;
       if (alloc_fire) begin
         alloc_candidates_q <= shadow_free & class_slots;
       end
@@ -565,6 +581,12 @@ module cit_gbuf_checker
   a_count_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !count_overflow)
   else $error("slot count overflow");
+
+  // The decrement readies are the reset flop alone, so they never wait on a valid.
+  a_dec_ready_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> gbuf_kvq_dec_ready && (&gbuf_core_dec_ready))
+  else $error("slot decrement ready low out of reset");
 
   // The allocator's own hold flags and counts follow the shadow exactly.
   a_slot_state_matches :
@@ -646,6 +668,11 @@ module cit_gbuf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         gbuf_stmu_kv_idle[slot] == (slot_count_q[FIRST_KV_SLOT+slot] == '0))
     else $error("KV idle bit does not follow the slot count");
+
+    a_kv_idle_not_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_pending[FIRST_KV_SLOT+slot] |-> !gbuf_stmu_kv_idle[slot])
+    else $error("KV slot idle with a decrement still in the input register");
   end
 
   /* verilator lint_on SYNCASYNCNET */

@@ -170,6 +170,9 @@ module cit_gbuf_tb;
   longint                     grants_taken;
   slot_ref_t                  granted_q          [          $];
   logic                       dec_legal          [   NUM_DECS];
+  logic                       dec_taken          [   NUM_DECS];  // applied next cycle
+  slot_ref_t                  dec_taken_ref      [   NUM_DECS];
+  logic                       dec_taken_legal    [   NUM_DECS];
   logic                       op_legal;
   int                         stale_drops;
   int                         applied_decs;
@@ -332,6 +335,7 @@ module cit_gbuf_tb;
     for (int dec = 0; dec < NUM_DECS; dec++) begin
       set_dec(dec, 1'b0, '0);
       dec_legal[dec] = 1'b0;
+      dec_taken[dec] = 1'b0;
     end
     cycles_since_reset = 0;
     for (int client = 0; client < NUM_CLIENTS; client++) client_retire[client] = 1'b0;
@@ -550,6 +554,14 @@ module cit_gbuf_tb;
       allocs_accepted++;
     end
 
+    // KV idle vector, low while a decrement of the slot waits in the input register
+    for (int index = 0; index < NUM_KV_SLOTS; index++) begin
+      if (gbuf_stmu_kv_idle[index] != (slot_count[FIRST_KV_SLOT+index] == 0)) begin
+        fail($sformatf("KV slot %0d idle bit %0d with count %0d", index, gbuf_stmu_kv_idle[index],
+                       slot_count[FIRST_KV_SLOT+index]));
+      end
+    end
+
     // Alloc handshake
     free = model_free();
     candidates = free & class_slots(stmu_gbuf_alloc_class);
@@ -589,17 +601,23 @@ module cit_gbuf_tb;
       end
       op_retire = 1'b1;
     end
+    // A decrement is applied the cycle after its handshake, against the generation of then.
     for (int dec = 0; dec < NUM_DECS; dec++) begin
-      if (dec_valid_port(dec) && dec_ready_port(dec)) begin
-        dec_ref = dec_port(dec);
-        slot = int'(dec_ref.slot);
-        if (slot_gen[slot] == dec_ref.gen) begin
+      if (dec_taken[dec]) begin
+        slot = int'(dec_taken_ref[dec].slot);
+        if (slot_gen[slot] == dec_taken_ref[dec].gen) begin
           slot_count[slot]--;
           applied_decs++;
-          if (dec_legal[dec]) slot_pending_decs[slot]--;
         end else begin
           stale_drops++;
         end
+        if (dec_taken_legal[dec]) slot_pending_decs[slot]--;
+      end
+      dec_taken[dec] = 1'b0;
+      if (dec_valid_port(dec) && dec_ready_port(dec)) begin
+        dec_taken[dec] = 1'b1;
+        dec_taken_ref[dec] = dec_port(dec);
+        dec_taken_legal[dec] = dec_legal[dec];
         dec_retire[dec] = 1'b1;
       end
     end
@@ -917,6 +935,22 @@ module cit_gbuf_tb;
     send_decs('1, target);
     settle_slots();
     expect_blocked(SLOT_KV, 10);
+    send_op(SLOT_OP_RELEASE, target, 0);
+    settle_slots();
+    expect_grant(target.slot, target.gen + 1'b1);
+    target.gen = target.gen + 1'b1;
+
+    // An add in the cycle of five decrements at the largest count. The stored count runs past
+    // the REF_W range while the decrements wait in the input register.
+    send_op(SLOT_OP_ADD, target, 4);
+    settle_slots();
+    send_op(SLOT_OP_ADD, target, 3);
+    settle_slots();
+    send_op(SLOT_OP_ADD, target, 3);
+    send_decs('1, target);
+    settle_slots();
+    send_decs('1, target);
+    settle_slots();
     send_op(SLOT_OP_RELEASE, target, 0);
     settle_slots();
     expect_grant(target.slot, target.gen + 1'b1);

@@ -351,6 +351,7 @@ int run(const Job& job, uint64_t seed, const Timing& timing) {
   std::array<bool, kCores> ended{};
   uint64_t cycle = 0;
   uint64_t end_cycle = 0;
+  bool drained_before = false;
   const uint64_t kLimit = 20000000;
 
   auto fail = [&](const char* what, int core) {
@@ -559,7 +560,9 @@ int run(const Job& job, uint64_t seed, const Timing& timing) {
     if (all_ended && end_cycle == 0) end_cycle = cycle;
     bool drained = works.empty();
     for (int c = 0; c < kCores; c++) drained = drained && core_decs[c].empty();
-    if (all_ended && drained && cycle > end_cycle + 200) break;
+    // The slot allocator applies a decrement a cycle after its handshake.
+    if (all_ended && drained && drained_before && cycle > end_cycle + 200) break;
+    drained_before = drained;
   }
 
   if (cycle >= kLimit) {
