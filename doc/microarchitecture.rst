@@ -45,8 +45,11 @@ its ready stay high.
   queue and four from the grant. Its ready drops for one cycle when the head of
   another client has lost its bank to the quantizer's read in two cycles in a
   row.
-* The other six clients share each bank by round robin. Reads of one word by
-  several cores in one cycle share one bank access.
+* The quantizer's write head wins its bank over the DMA and the cores, except
+  that it yields the bank once to a head of the DMA or of a core that lost its
+  bank to the quantizer's read or write in the cycle before.
+* The DMA and the four cores share each bank by round robin. Reads of one word
+  by several cores in one cycle share one bank access.
 * A core's data returns in request order, marked by ``gbuf_core_rdata_valid``,
   no earlier than ``GBUF_RD_LATENCY`` cycles after the handshake and later when
   its head waits for the bank. The intake keeps the slot offset of each read
@@ -55,31 +58,44 @@ its ready stay high.
 
 The quantizer reads a staging tile in address order, and every staging slot
 starts at bank 0, so two consecutive read heads of the quantizer are never on
-the same bank. A head that loses its bank to the quantizer therefore does not
-lose it again in the next cycle, and the quantizer's ready stays high through
-a stream of reads. A core that copies a slot in step with the quantizer loses
-one cycle and then trails it by one bank. This gives the quantizer every
-cycle for its reads while four cores copy slots. The rule it replaces dropped
-the ready after every contested grant, and a core reading banks in order then
-caught up with the quantizer each time, so the two locked into a three-cycle
-pattern in which the quantizer read two words.
+the same bank. A head that loses its bank to the quantizer's read therefore
+does not lose it again in the next cycle, and the read's ready stays high
+through a stream of reads. A core that copies a slot in step with the
+quantizer loses one cycle and then trails it by one bank. The quantizer's
+writes also run in address order, so the yield only comes into play where a
+head has just lost to the quantizer, mostly where the quantizer's read and
+write meet on one bank.
 
-The quantizer's writes stay in the round robin. A KV tile has 432 writes
-against 1,024 reads, and the write request queue and the quantizer's packed
-queue absorb the waits for a bank. ``make test-kvq`` measures the service
-time per KV tile with four cores copying KV slots and fails above the
-1,024-cycle budget.
+The quantizer needs both shares. A KV tile takes 1,024 reads, and while a K
+item reads, the quantizer writes the K item's 272 words and drains the 160
+words of the V item before it from the corner turn. If those writes fall
+behind, the next V item waits for the corner turn before it reads. The rule
+this replaces dropped the read's ready after every contested grant, so a core
+reading banks in order caught up with the quantizer each time and the two
+locked into a three-cycle pattern in which the quantizer read two words. Its
+writes shared the round robin with the DMA and the cores, and fell behind
+while four cores copied slots.
 
-Because the drop needs two losses in a row and the ready is a flop, a head
-can lose its bank to the quantizer's read in at most three cycles in a row,
-and after such a run the quantizer has no head for two cycles. Round robin
-lets each of the other five shared clients win a bank at most once before a
-waiting head. A head that the write order never holds back (the DMA and the
-quantizer's writes) is therefore granted by its 16th cycle at the head. In
-the worst case the quantizer's read takes the bank in cycles 0, 2 to 4, 7 to
-9 and 12 to 14, and the six grants of the bank fall in cycles 1, 5, 6, 10, 11
-and 15. ``make formal-gbuf_xbar_wait`` proves this bound, and the buffer's
-checker asserts it in every simulation.
+``make test-kvq`` runs the quantizer joined to the global buffer with four
+cores copying KV slots, and fails when the tiles that landed ahead take more
+than the 1,024-cycle budget on average, or the tiles landing just in time
+more than 1,088 cycles (Quantizer, Write-out). The DMA's beats share the
+banks as well, so the landing cannot stay a tile ahead of the reads for a
+whole stream.
+
+Because the drop needs two losses to the read in a row and the ready is a
+flop, a head can lose its bank to the read in at most three cycles in a row,
+and the read then leaves the bank for two cycles. A write head yields at most
+once and otherwise loses only to the read, so it is granted by its 6th cycle
+at the head. A DMA head shares the round robin with the four cores, which win
+at most once each before it, and loses to the quantizer's read and write in
+the cycles between. In the worst case the quantizer takes four cycles of
+every five (three reads, then a write head that has already yielded, then a
+free cycle in which the next write head yields), and the DMA head is granted
+by cycle 25 at the head, counted from 0. The write order never holds back the
+DMA or the quantizer's writes, so these bounds hold for any requests of the
+other clients. ``make formal-gbuf_xbar_wait`` proves both bounds, and the
+buffer's checker asserts them in every simulation.
 
 Requests that meet on one word follow these rules:
 
@@ -363,7 +379,7 @@ it. A dropped V item gives back its scale store at once, but the scale unit
 stays busy until the last inverse entry of the item is written, and no item
 starts its scales while it is busy.
 
-The delay is ``5 (NUM_CORES + 2) / 2 + 2`` (17) cycles. The DMA discards a
+The delay is ``5 (NUM_CORES + 1) + 2`` (27) cycles. The DMA discards a
 draining tag's beats before its landing queue and at the queue head, except
 a head that it offered before the drain and still holds, so at most one beat
 of the tag is accepted after the drain rises. At worst that beat waits
@@ -371,24 +387,19 @@ behind a full DMA request queue in the global buffer, and the buffer accepts
 it in the cycle after the queue head is granted.
 
 We count from the cycle the drain rises (cycle 0), with the DMA's queue head
-already waiting for its bank. The head needs ``NUM_CORES + 2`` grants of the
-bank, one to each of the other shared clients and then its own, because
-round robin lets each of them win at most once before it. The quantizer's
-read takes the bank in at most three cycles in a row and then leaves it for
-two (Global buffer). Over every history of the quantizer's reads, the sixth
-cycle that it leaves free comes no later than cycle
-``5 (NUM_CORES + 2) / 2`` (15), with the worst case given in Global buffer.
-The beat is accepted in cycle 16, and one more cycle covers the landing
-capture register, so the drop follows the count of that beat.
+already waiting for its bank. The head is granted by cycle
+``5 (NUM_CORES + 1)`` (25) at the head (Global buffer): it needs one grant
+of the bank to each core and then its own, and the quantizer's read and
+write take at most four of every five cycles around them. The beat is
+accepted in cycle 26, and one more cycle covers the landing capture
+register, so the drop follows the count of that beat.
 
-The bound on the queue head is proved in ``make formal-gbuf_xbar_wait``
-(the head of the DMA or of the quantizer's writes is granted by its 16th
-cycle at the head, for any requests of the other clients) and is asserted
-in the global buffer's checker. The DMA landing queue's rule is the DMA's
-own, and a change to it must keep this bound. The quantizer's checker
+The bound on the queue head is proved in ``make formal-gbuf_xbar_wait`` and
+asserted in the global buffer's checker. The DMA landing queue's rule is the
+DMA's own, and a change to it must keep this bound. The quantizer's checker
 asserts that no beat lands on a staging slot between its decrement and the
 next work item on it, and the late-beat abort stream of ``make test-kvq``
-lands the beat in cycle 16 of the drain, the last cycle allowed.
+lands the beat in cycle 26 of the drain, the last cycle allowed.
 
 Core
 ----
