@@ -53,6 +53,7 @@ module cit_gbuf_xbar
   localparam client_mask_t WRITE_CLIENTS =
       client_mask_t'((1 << CLIENT_DMA_WR) | (1 << CLIENT_KVQ_WR));
   localparam client_mask_t KVQ_RD_CLIENT = client_mask_t'(1 << CLIENT_KVQ_RD);
+  localparam client_mask_t KVQ_WR_CLIENT = client_mask_t'(1 << CLIENT_KVQ_WR);
   localparam queue_count_t QUEUE_FULL = queue_count_t'(GBUF_REQ_DEPTH);
 
   client_mask_t                                                        client_valid_in;
@@ -68,6 +69,12 @@ module cit_gbuf_xbar
   // writes queued ahead of each core read, per write client
   queue_count_t [  NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][NUM_WRITERS-1:0] core_older_q;
   logic                                                                kvq_read_allowed;
+  client_mask_t                                                        client_lost_read_s0;
+  client_mask_t                                                        client_lost_read_q;
+  client_mask_t                                                        client_lost_s0;
+  client_mask_t                                                        client_lost_q;
+  logic                                                                write_yield_s0;
+  logic                                                                write_yielded_q;
   logic                                                                forward_hit_s0;
   gbuf_word_t                                                          forward_data_s0;
   logic                                                                forward_valid_s1;
@@ -83,8 +90,8 @@ module cit_gbuf_xbar
   client_mask_t                                                        client_valid_s0;
   client_mask_t [ GBUF_BANKS-1:0]                                      bank_request_s0;
   client_mask_t [ GBUF_BANKS-1:0]                                      bank_winner_s0;
-  logic         [ GBUF_BANKS-1:0]                                      bank_contested_s0;
   client_mask_t [ GBUF_BANKS-1:0]                                      bank_priority_q;
+  logic         [ GBUF_BANKS-1:0]                                      bank_write_yield_s0;
   client_mask_t                                                        client_win_s0;
   core_mask_t                                                          core_grant_s0;
   client_mask_t                                                        client_grant_s0;
@@ -187,10 +194,46 @@ module cit_gbuf_xbar
     end
   end
 
-  // The quantizer's read head is always granted, which keeps its latency exact. Its ready drops
-  // for a cycle after it took a bank from another client, so the others still get the bank at
-  // least every other cycle.
-  assign kvq_read_allowed = !(|bank_contested_s0);
+  // QUANTIZER SHARE
+  // The read's ready drops for a cycle once a head has lost its bank to the read in two cycles
+  // in a row. The quantizer reads in address order, so in a read stream its next head is on the
+  // next bank and the drop does not arise.
+  always_comb begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      client_lost_read_s0[client] = (client != CLIENT_KVQ_RD) && client_valid_s0[client]
+          && head_valid_s0[CLIENT_KVQ_RD]
+          && (head_addr_s0[client][GBUF_BANK_W-1:0]
+              == head_addr_s0[CLIENT_KVQ_RD][GBUF_BANK_W-1:0]);
+    end
+    kvq_read_allowed = !(|(client_lost_read_s0 & client_lost_read_q));
+  end
+
+  // A head of the DMA or a core loses to the quantizer when its read or write takes the bank.
+  // The write head yields its bank once to a head that lost in the cycle before.
+  always_comb begin
+    client_lost_s0 = '0;
+    for (int bank = 0; bank < GBUF_BANKS; bank++) begin
+      if (|(bank_winner_s0[bank] & (KVQ_RD_CLIENT | KVQ_WR_CLIENT))) begin
+        client_lost_s0 = client_lost_s0 | (bank_request_s0[bank] & ~bank_winner_s0[bank]);
+      end
+    end
+    write_yield_s0 = head_valid_s0[CLIENT_KVQ_WR]
+        && !bank_request_s0[head_addr_s0[CLIENT_KVQ_WR][GBUF_BANK_W-1:0]][CLIENT_KVQ_RD]
+        && bank_write_yield_s0[head_addr_s0[CLIENT_KVQ_WR][GBUF_BANK_W-1:0]];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_lost_read_q <= '0;
+      client_lost_q      <= '0;
+      write_yielded_q    <= 1'b0;
+    end else begin
+      client_lost_read_q <= client_lost_read_s0;
+      client_lost_q      <= client_lost_s0;
+      write_yielded_q    <= head_valid_s0[CLIENT_KVQ_WR] && !client_grant_s0[CLIENT_KVQ_WR]
+          && (write_yielded_q || write_yield_s0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,7 +305,9 @@ module cit_gbuf_xbar
   endfunction
 
   // BANK ARBITRATION
-  // The quantizer's read wins its bank outright. The other clients share by round robin: the
+  // The quantizer's read wins its bank outright, and its write wins over the DMA and the cores.
+  // A write head that has not yielded yet yields to them when one of their heads on the bank lost
+  // to the quantizer in the cycle before. The DMA and the cores share by round robin: the
   // priority mask holds the clients above the last winner.
   always_comb begin
     client_win_s0 = '0;
@@ -270,16 +315,23 @@ module cit_gbuf_xbar
       client_mask_t shared;
       client_mask_t masked;
       client_mask_t source;
+      logic         write_wins;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         bank_request_s0[bank][client] = client_valid_s0[client]
             && (head_addr_s0[client][GBUF_BANK_W-1:0] == bank_id_t'(bank));
       end
-      shared = bank_request_s0[bank] & ~KVQ_RD_CLIENT;
+      shared = bank_request_s0[bank] & ~(KVQ_RD_CLIENT | KVQ_WR_CLIENT);
       masked = shared & bank_priority_q[bank];
       source = (|masked) ? masked : shared;
-      bank_contested_s0[bank] = bank_request_s0[bank][CLIENT_KVQ_RD] && (|shared);
-      bank_winner_s0[bank] = bank_request_s0[bank][CLIENT_KVQ_RD] ? KVQ_RD_CLIENT :
-          lowest_one(source);
+      bank_write_yield_s0[bank] = (|(shared & client_lost_q)) && !write_yielded_q;
+      write_wins = bank_request_s0[bank][CLIENT_KVQ_WR] && !bank_write_yield_s0[bank];
+      if (bank_request_s0[bank][CLIENT_KVQ_RD]) begin
+        bank_winner_s0[bank] = KVQ_RD_CLIENT;
+      end else if (write_wins) begin
+        bank_winner_s0[bank] = KVQ_WR_CLIENT;
+      end else begin
+        bank_winner_s0[bank] = lowest_one(source);
+      end
       client_win_s0 = client_win_s0 | bank_winner_s0[bank];
     end
   end
@@ -289,7 +341,7 @@ module cit_gbuf_xbar
       bank_priority_q <= '0;
     end else begin
       for (int bank = 0; bank < GBUF_BANKS; bank++) begin
-        if ((|bank_request_s0[bank]) && !bank_request_s0[bank][CLIENT_KVQ_RD]) begin
+        if (|(bank_winner_s0[bank] & ~(KVQ_RD_CLIENT | KVQ_WR_CLIENT))) begin
           bank_priority_q[bank] <= above_one(bank_winner_s0[bank]);
         end
       end

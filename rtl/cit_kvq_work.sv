@@ -56,8 +56,8 @@ module cit_kvq_work
   localparam int unsigned DEC_DEPTH = 4;
   localparam int unsigned WORK_COUNT_W = $clog2(WORK_DEPTH + 1);
   localparam int unsigned DEC_COUNT_W = $clog2(DEC_DEPTH + 1);
-  // Last landing of a draining tag (two cycles per shared crossbar client), then its capture
-  localparam int unsigned DROP_DELAY = 2 * (NUM_CORES + 2) + 1;
+  // Last landing of a draining tag (five cycles per core of the crossbar), then its capture
+  localparam int unsigned DROP_DELAY = 5 * (NUM_CORES + 1) + 2;
   localparam int unsigned DROP_AGE_W = $clog2(DROP_DELAY + 1);
 
   typedef enum logic [1:0] {

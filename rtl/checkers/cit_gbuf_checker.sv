@@ -50,6 +50,7 @@ module cit_gbuf_checker
     input gbuf_addr_t [3+NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0] queue_addr_q,
     input logic [3+NUM_CORES-1:0] client_grant_s0,
     input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
+    input logic [NUM_CORES-1:0] core_blocked_s0,
 
     input logic      [   NUM_SLOTS-1:0]            slot_held_q,
     input logic      [   NUM_SLOTS-1:0][REF_W:0]   slot_count_q,
@@ -237,6 +238,110 @@ module cit_gbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       client_head_valid[CLIENT_KVQ_RD] |-> client_grant_s0[CLIENT_KVQ_RD])
   else $error("gbuf quantizer read head not granted");
+
+  // QUANTIZER SHARE
+  // A head that asks for the bank of the quantizer's read head loses it, and the read's ready
+  // drops for a cycle after a head has lost to the read in two cycles in a row, and only then.
+  // The quantizer's write wins over the DMA and the cores, except that a write head yields once
+  // to a head of theirs on its bank that lost to the quantizer's read or write in the cycle
+  // before.
+  client_mask_t client_asking;
+  client_mask_t client_lost_read;
+  client_mask_t client_lost_read_q;
+  client_mask_t client_lost;
+  client_mask_t client_lost_q;
+  logic         write_read_bank;
+  logic         write_yield;
+  logic         write_yielded_q;
+
+  function automatic logic same_bank(int client, int other);
+    return queue_addr_q[client][0][GBUF_BANK_W-1:0] == queue_addr_q[other][0][GBUF_BANK_W-1:0];
+  endfunction
+
+  always_comb begin
+    write_yield = 1'b0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      client_asking[client] = client_head_valid[client] && ((client < CLIENT_CORE_RD)
+          || !core_blocked_s0[(client-CLIENT_CORE_RD)%NUM_CORES]);
+      client_lost_read[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
+          && client_head_valid[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD);
+      client_lost[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
+          && !client_grant_s0[client]
+          && ((client_grant_s0[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD))
+              || (client_grant_s0[CLIENT_KVQ_WR] && same_bank(client, CLIENT_KVQ_WR)));
+      if ((client != CLIENT_KVQ_RD) && (client != CLIENT_KVQ_WR) && client_asking[client]
+          && same_bank(client, CLIENT_KVQ_WR) && client_lost_q[client]) begin
+        write_yield = 1'b1;
+      end
+    end
+    write_read_bank = client_head_valid[CLIENT_KVQ_RD] && same_bank(CLIENT_KVQ_WR, CLIENT_KVQ_RD);
+    write_yield = write_yield && !write_yielded_q && !write_read_bank;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_lost_read_q <= '0;
+      client_lost_q      <= '0;
+      write_yielded_q    <= 1'b0;
+    end else begin
+      client_lost_read_q <= client_lost_read;
+      client_lost_q      <= client_lost;
+      write_yielded_q    <= client_head_valid[CLIENT_KVQ_WR] && !client_grant_s0[CLIENT_KVQ_WR]
+          && (write_yielded_q || write_yield);
+    end
+  end
+
+  a_read_lost_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(client_lost_read & client_grant_s0)))
+  else $error("gbuf head granted the bank of the quantizer's read");
+
+  a_kvq_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> client_ready_q[CLIENT_KVQ_RD] == ((queue_count_q[CLIENT_KVQ_RD]
+      != queue_count_t'(GBUF_REQ_DEPTH)) && !$past(
+      |(client_lost_read & client_lost_read_q)
+  )))
+  else $error("gbuf quantizer read ready does not follow the two-loss rule");
+
+  a_write_precedence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      client_head_valid[CLIENT_KVQ_WR]
+      |-> client_grant_s0[CLIENT_KVQ_WR] == (!write_read_bank && !write_yield))
+  else $error("gbuf quantizer write grant does not follow its precedence and yield");
+
+  // HEAD WAIT BOUNDS
+  // The write order never holds a write back. A DMA head has at most one grant of each core
+  // before its own, in the cycles the quantizer leaves free, and is granted by cycle
+  // 5 (NUM_CORES + 1) at the head, counted from 0. The quantizer's write head is granted by
+  // cycle 5.
+  localparam int unsigned DMA_WAIT_MAX = 5 * (NUM_CORES + 1);
+  localparam int unsigned KVQ_WRITE_WAIT_MAX = 5;
+  localparam int unsigned HEAD_WAIT_W = $clog2(DMA_WAIT_MAX + 2);
+
+  typedef logic [HEAD_WAIT_W-1:0] head_wait_t;
+
+  for (genvar writer = 0; writer < 2; writer++) begin : g_write_wait
+    localparam int unsigned WRITER_CLIENT = (writer == 0) ? CLIENT_DMA_WR : CLIENT_KVQ_WR;
+    localparam int unsigned WAIT_MAX = (writer == 0) ? DMA_WAIT_MAX : KVQ_WRITE_WAIT_MAX;
+    head_wait_t head_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_wait_q <= '0;
+      end else if (!client_head_valid[WRITER_CLIENT] || client_grant_s0[WRITER_CLIENT]) begin
+        head_wait_q <= '0;
+      end else if (head_wait_q != head_wait_t'(WAIT_MAX + 1)) begin
+        head_wait_q <= head_wait_q + head_wait_t'(1);
+      end
+    end
+
+    a_write_head_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        client_head_valid[WRITER_CLIENT] && (head_wait_q >= head_wait_t'(WAIT_MAX))
+        |-> client_grant_s0[WRITER_CLIENT])
+    else $error("gbuf write client %0d waited past its bound at its queue head", WRITER_CLIENT);
+  end
 
   // READ LATENCY
   // The quantizer's handshakes, shifted by GBUF_RD_LATENCY, must equal its data valid. Core words
@@ -686,6 +791,7 @@ bind cit_gbuf cit_gbuf_checker u_gbuf_checker (
     .queue_addr_q   (u_xbar.queue_addr_q),
     .client_grant_s0(u_xbar.client_grant_s0),
     .core_older_q   (u_xbar.core_older_q),
+    .core_blocked_s0(u_xbar.core_blocked_s0),
     .slot_held_q    (u_slots.slot_held_q),
     .slot_count_q   (u_slots.slot_count_q),
     .slot_gen_q     (u_slots.slot_gen_q),

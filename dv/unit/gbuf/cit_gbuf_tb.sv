@@ -12,14 +12,19 @@ module cit_gbuf_tb;
   localparam int unsigned COUNT_MAX = (1 << REF_W) - 1;
 
   // A full request queue frees when its head is granted. The head shares its bank by round
-  // robin with five other clients, and the quantizer's read takes the bank at most every other
-  // cycle. A core read also lets the four writes queued ahead of it go first.
+  // robin with five other clients, and the quantizer's read leaves the bank free in two of every
+  // five cycles. A core read also lets the four writes queued ahead of it go first.
   localparam int unsigned WRITES_AHEAD = 2 * GBUF_REQ_DEPTH;
-  localparam int unsigned WAIT_LIMIT = 2 * (NUM_CLIENTS - 2) * (WRITES_AHEAD + 1);
+  localparam int unsigned WAIT_LIMIT = 5 * (NUM_CLIENTS - 2) * (WRITES_AHEAD + 1) / 2;
   // A core response may trail its request by the waits of its queue on top of the read latency.
   localparam int unsigned CORE_LATE_LIMIT = GBUF_REQ_DEPTH * WAIT_LIMIT;
   // A hotspot wait longer than one turn of the other clients
   localparam int unsigned LONG_WAIT = NUM_CLIENTS - 1;
+  // On a hot bank the quantizer takes up to four cycles in five, and a head of the DMA or a core
+  // shares the rest by round robin, so it is served at least once per 5 (NUM_CORES + 1) + 1
+  // cycles.
+  localparam int unsigned HOT_CYCLES = 1500;
+  localparam int unsigned HOT_SERVED_MIN = HOT_CYCLES / (5 * (NUM_CORES + 1) + 1);
   // Writes of one word from the two write clients within this many cycles may land in either
   // order, and writes this recent may still be queued at a reset.
   localparam longint WRITE_WINDOW = 64;
@@ -38,7 +43,8 @@ module cit_gbuf_tb;
     MODE_RANDOM,
     MODE_HOTSPOT,
     MODE_BROADCAST,
-    MODE_RAW
+    MODE_RAW,
+    MODE_STREAM
   } mode_e;
 
   // DUT PORTS
@@ -137,6 +143,11 @@ module cit_gbuf_tb;
   int                         client_wait        [NUM_CLIENTS];
   int                         client_fires       [NUM_CLIENTS];
   int                         max_wait;
+  gbuf_addr_t                 stream_addr        [NUM_CLIENTS];
+  int                         kvq_ready_drops;
+  int                         kvq_write_yields;
+  int                         stream_kvq_stalls;
+  int                         stream_kvq_reads;
 
   gbuf_word_t                 memory_image       [ GBUF_WORDS];
   logic                       memory_known       [ GBUF_WORDS];
@@ -454,6 +465,17 @@ module cit_gbuf_tb;
       broadcast_hits++;
     end
 
+    // Quantizer ready drops, and its stalls in an address-order stream
+    if (cycles_since_reset > 1 && !gbuf_kvq_rd_ready
+        && 32'(dut.u_xbar.queue_count_q[CLIENT_KVQ_RD]) != GBUF_REQ_DEPTH) begin
+      kvq_ready_drops++;
+    end
+    if (dut.u_xbar.write_yield_s0) kvq_write_yields++;
+    if (mode == MODE_STREAM && client_valid[CLIENT_KVQ_RD]) begin
+      if (gbuf_kvq_rd_ready) stream_kvq_reads++;
+      else stream_kvq_stalls++;
+    end
+
     // Handshakes
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       fire[client] = client_valid[client] && client_ready(client);
@@ -700,7 +722,19 @@ module cit_gbuf_tb;
   function automatic void drive_traffic();
     logic       cores_idle;
     gbuf_addr_t shared;
+    // Stream: the quantizer and the cores read in address order, each core with a pause now
+    // and then, beside random writes
+    if (mode == MODE_STREAM) begin
+      for (int client = CLIENT_KVQ_RD; client < NUM_CLIENTS; client++) begin
+        if (client == CLIENT_KVQ_WR || client_valid[client]) continue;
+        if (client != CLIENT_KVQ_RD && rand_below(100) < 3) continue;
+        client_valid[client] = 1'b1;
+        client_addr[client]  = stream_addr[client];
+        stream_addr[client]  = stream_addr[client] + gbuf_addr_t'(1);
+      end
+    end
     for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (mode == MODE_STREAM && client != CLIENT_DMA_WR && client != CLIENT_KVQ_WR) continue;
       if (!client_valid[client] && rand_below(100) < request_percent[client]) begin
         if (mode == MODE_BROADCAST && client >= CLIENT_CORE_RD) continue;
         client_valid[client] = 1'b1;
@@ -1151,6 +1185,10 @@ module cit_gbuf_tb;
     alloc_traffic = 1'b0;
     wait_check = 1'b0;
     max_wait = 0;
+    kvq_ready_drops = 0;
+    kvq_write_yields = 0;
+    stream_kvq_stalls = 0;
+    stream_kvq_reads = 0;
     post_reset_watch = 1'b0;
     post_reset_fires = 0;
     raw_adjacent_hits = 0;
@@ -1217,10 +1255,10 @@ module cit_gbuf_tb;
         fires_before[client] = client_fires[client];
       end
       set_traffic(MODE_HOTSPOT, 100);
-      ticks(1500);
+      ticks(HOT_CYCLES);
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         served = client_fires[client] - fires_before[client];
-        if (served < 1500 / NUM_CLIENTS / 2) begin
+        if (served < HOT_SERVED_MIN) begin
           fail($sformatf("client %0d served %0d times on the hot bank", client, served));
         end
       end
@@ -1233,6 +1271,24 @@ module cit_gbuf_tb;
     ticks(3000);
     set_traffic(MODE_BROADCAST, 0);
     ticks(500);
+
+    // The quantizer reading in address order beside four core streams and random writes: its
+    // ready never drops
+    $display("[gbuf] quantizer stream");
+    window_base  = gbuf_addr_t'(8192);
+    window_words = 4096;
+    stream_addr[CLIENT_KVQ_RD] = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      stream_addr[CLIENT_CORE_RD+core] = gbuf_addr_t'(2048 + 432 * core + rand_below(GBUF_BANKS));
+    end
+    set_traffic(MODE_STREAM, 30);
+    ticks(4000);
+    set_traffic(MODE_STREAM, 0);
+    ticks(50);
+    if (stream_kvq_stalls != 0 || stream_kvq_reads < 3900) begin
+      fail($sformatf("quantizer stream read %0d words and stalled %0d cycles", stream_kvq_reads,
+                     stream_kvq_stalls));
+    end
 
     // Writes and reads meeting on two words
     $display("[gbuf] write then read");
@@ -1277,6 +1333,8 @@ module cit_gbuf_tb;
     if (grants_seen < 100) fail($sformatf("only %0d grants", grants_seen));
     if (max_wait < LONG_WAIT)
       fail($sformatf("hotspot never reached a long wait (%0d)", max_wait));
+    if (kvq_ready_drops == 0) fail("quantizer read ready never dropped");
+    if (kvq_write_yields == 0) fail("quantizer write never yielded its bank");
 
     $display("[gbuf] cycles %0d, reads checked %0d, broadcasts %0d, read-after-write %0d", cycle,
              checked_reads, broadcast_hits, raw_adjacent_hits);
@@ -1285,6 +1343,8 @@ module cit_gbuf_tb;
     $display("[gbuf] forwarded reads %0d, core reads held behind a write %0d", forward_hits,
              held_core_reads);
     $display("[gbuf] reads accepted as a write of their word was granted %0d", same_cycle_cases);
+    $display("[gbuf] quantizer ready drops %0d, write yields %0d, stream reads %0d with %0d stalls",
+             kvq_ready_drops, kvq_write_yields, stream_kvq_reads, stream_kvq_stalls);
     if (errors != 0) begin
       $fatal(1, "gbuf unit test FAILED with %0d errors", errors);
     end

@@ -20,6 +20,18 @@ KVQ_RTL := \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_land_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_rotate_checker.sv
 
+# The quantizer joined to the global buffer, for the streams with four cores copying slots
+KVQ_GBUF_RTL := \
+	$(KVQ_RTL) \
+	$(KVQ_ROOT)/rtl/cit_ram_sp.sv \
+	$(KVQ_ROOT)/rtl/cit_gbuf_bank.sv \
+	$(KVQ_ROOT)/rtl/cit_gbuf_xbar.sv \
+	$(KVQ_ROOT)/rtl/cit_gbuf_slots.sv \
+	$(KVQ_ROOT)/rtl/cit_gbuf.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_gbuf_checker.sv \
+	$(KVQ_ROOT)/dv/unit/kvq/cit_kvq_gbuf_tb.sv
+KVQ_GBUF_SIM := $(KVQ_BUILD)/obj_gbuf/Vcit_kvq_gbuf_tb
+
 KVQ_CPP := \
 	$(KVQ_ROOT)/dv/unit/kvq/kvq_tb.cpp \
 	$(KVQ_ROOT)/dv/model/cit_numerics.cpp
@@ -41,9 +53,18 @@ $(KVQ_BUILD)/obj_%/Vcit_kvq: $(KVQ_RTL) $(KVQ_CPP) $(KVQ_ROOT)/dv/model/cit_nume
 	  $(KVQ_RTL) $(KVQ_CPP) > $(KVQ_BUILD)/build_$*.log 2>&1 \
 	  || (cat $(KVQ_BUILD)/build_$*.log; exit 1)
 
-test-kvq: $(KVQ_SIMS)
+$(KVQ_GBUF_SIM): $(KVQ_GBUF_RTL) $(KVQ_CPP) $(KVQ_ROOT)/dv/model/cit_numerics.h
+	mkdir -p $(KVQ_BUILD)
+	$(subst --top-module cit_kvq,--top-module cit_kvq_gbuf_tb,$(KVQ_VERILATOR)) \
+	  -CFLAGS -DKVQ_WITH_GBUF -CFLAGS -DKVQ_READ_LATENCY=5 -Mdir $(KVQ_BUILD)/obj_gbuf \
+	  $(KVQ_GBUF_RTL) $(KVQ_CPP) > $(KVQ_BUILD)/build_gbuf.log 2>&1 \
+	  || (cat $(KVQ_BUILD)/build_gbuf.log; exit 1)
+
+test-kvq: $(KVQ_SIMS) $(KVQ_GBUF_SIM)
 	for latency in $(KVQ_LATENCIES); do \
 	  $(KVQ_BUILD)/obj_$$latency/Vcit_kvq +verilator+rand+reset+2 +verilator+seed+3 \
 	    | tee $(KVQ_BUILD)/test_$$latency.log; \
 	  grep -q '^PASS' $(KVQ_BUILD)/test_$$latency.log || exit 1; \
 	done
+	$(KVQ_GBUF_SIM) +verilator+rand+reset+2 +verilator+seed+3 | tee $(KVQ_BUILD)/test_gbuf.log
+	grep -q '^PASS' $(KVQ_BUILD)/test_gbuf.log
