@@ -94,8 +94,10 @@ every five (three reads, then a write head that has already yielded, then a
 free cycle in which the next write head yields), and the DMA head is granted
 by cycle 25 at the head, counted from 0. The write order never holds back the
 DMA or the quantizer's writes, so these bounds hold for any requests of the
-other clients. ``make formal-gbuf_xbar_wait`` proves both bounds, and the
-buffer's checker asserts them in every simulation.
+other clients. ``make formal-gbuf_xbar_wait`` proves both bounds on a
+crossbar cut to 2 banks of 2 words with the four cores kept, and its cover
+task reaches both, so neither is loose. The buffer's checker asserts them at
+full size in every simulation.
 
 Requests that meet on one word follow these rules:
 

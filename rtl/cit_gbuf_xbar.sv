@@ -229,7 +229,7 @@ module cit_gbuf_xbar
       write_yielded_q    <= 1'b0;
     end else begin
       client_lost_read_q <= client_lost_read_s0;
-      client_lost_q      <= client_lost_s0;
+      client_lost_q <= client_lost_s0;
       write_yielded_q    <= head_valid_s0[CLIENT_KVQ_WR] && !client_grant_s0[CLIENT_KVQ_WR]
           && (write_yielded_q || write_yield_s0);
     end

@@ -51,7 +51,7 @@ FORMAL_SBY_gbuf_slots_cover  := gbuf_slots cover
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
-	@echo "formal: $(words $(FORMAL_PROOFS) $(FORMAL_SAS_IN_FORMAL)) proofs passed"
+	@echo "formal: $(words $(FORMAL_PROOFS) $(FORMAL_SAS_IN_FORMAL) $(FORMAL_GBUF_PROOFS)) proofs passed"
 
 $(FORMAL_STAMP): $(FORMAL_RTL) $(wildcard dv/formal/*.sv dv/formal/*.sby)
 	rm -rf $(FORMAL_SRC)
@@ -148,4 +148,46 @@ $(FORMAL_SAS_STAMP): $(FORMAL_SAS_RTL) $(FORMAL_SAS_HARNESS)
 
 $(addprefix formal-,$(FORMAL_SAS_PROOFS)): formal-%: $(FORMAL_SAS_STAMP)
 	cd $(FORMAL_SAS_SRC) && $(SBY) -f -d ../$* $(word 1,$(FORMAL_SBY_$*)).sby $(word 2,$(FORMAL_SBY_$*))
+	@grep -q 'DONE (PASS' $(FORMAL_DIR)/$*/logfile.txt
+
+# CROSSBAR WAIT PROOF
+# The crossbar proof reads its own staged copy of cit_pkg, cut to 2 banks of 2 words of 4 bits with
+# the four cores kept. The wait bounds of the write heads depend on the clients, not on the bank
+# count or the word width.
+FORMAL_GBUF_SRC   := $(FORMAL_DIR)/gbuf_src
+FORMAL_GBUF_STAMP := $(FORMAL_GBUF_SRC)/.staged
+
+FORMAL_GBUF_FILES := \
+	rtl/cit_pkg.sv \
+	rtl/cit_gbuf_xbar.sv \
+	dv/formal/cit_gbuf_xbar_formal.sv \
+	dv/formal/gbuf_xbar.sby
+
+FORMAL_GBUF_PKG_EDITS := \
+	-e 's/GBUF_WORD_W = 256;/GBUF_WORD_W = 4;/' \
+	-e 's/GBUF_BANKS = 16;/GBUF_BANKS = 2;/' \
+	-e 's/GBUF_BANK_WORDS = 1024;/GBUF_BANK_WORDS = 2;/'
+
+FORMAL_GBUF_PROOFS := \
+	gbuf_xbar_wait \
+	gbuf_xbar_cover
+
+FORMAL_SBY_gbuf_xbar_wait  := gbuf_xbar wait
+FORMAL_SBY_gbuf_xbar_cover := gbuf_xbar cover
+
+.PHONY: $(addprefix formal-,$(FORMAL_GBUF_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_GBUF_PROOFS))
+
+$(FORMAL_GBUF_STAMP): $(FORMAL_GBUF_FILES)
+	rm -rf $(FORMAL_GBUF_SRC)
+	mkdir -p $(FORMAL_GBUF_SRC)
+	cp $(FORMAL_GBUF_FILES) $(FORMAL_GBUF_SRC)/
+	sed -i $(FORMAL_GBUF_PKG_EDITS) $(FORMAL_GBUF_SRC)/cit_pkg.sv
+	test $$(grep -cE 'GBUF_WORD_W = 4;|GBUF_BANKS = 2;|GBUF_BANK_WORDS = 2;' \
+	  $(FORMAL_GBUF_SRC)/cit_pkg.sv) -eq 3
+	touch $@
+
+$(addprefix formal-,$(FORMAL_GBUF_PROOFS)): formal-%: $(FORMAL_GBUF_STAMP)
+	cd $(FORMAL_GBUF_SRC) && $(SBY) -f -d ../$* $(word 1,$(FORMAL_SBY_$*)).sby $(word 2,$(FORMAL_SBY_$*))
 	@grep -q 'DONE (PASS' $(FORMAL_DIR)/$*/logfile.txt

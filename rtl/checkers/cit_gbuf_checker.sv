@@ -52,12 +52,12 @@ module cit_gbuf_checker
     input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
     input logic [NUM_CORES-1:0] core_blocked_s0,
 
-    input logic      [   NUM_SLOTS-1:0]            slot_held_q,
-    input logic      [   NUM_SLOTS-1:0][REF_W:0]   slot_count_q,
-    input slot_gen_t [   NUM_SLOTS-1:0]            slot_gen_q,
-    input logic      [   NUM_SLOTS-1:0]            slot_free,
-    input logic      [   NUM_SLOTS-1:0]            alloc_pick,
-    input logic      [NUM_KV_SLOTS-1:0]            gbuf_stmu_kv_idle
+    input logic      [   NUM_SLOTS-1:0]          slot_held_q,
+    input logic      [   NUM_SLOTS-1:0][REF_W:0] slot_count_q,
+    input slot_gen_t [   NUM_SLOTS-1:0]          slot_gen_q,
+    input logic      [   NUM_SLOTS-1:0]          slot_free,
+    input logic      [   NUM_SLOTS-1:0]          alloc_pick,
+    input logic      [NUM_KV_SLOTS-1:0]          gbuf_stmu_kv_idle
 );
 
   localparam int unsigned NUM_CLIENTS = 3 + NUM_CORES;
@@ -246,6 +246,7 @@ module cit_gbuf_checker
   // to a head of theirs on its bank that lost to the quantizer's read or write in the cycle
   // before.
   client_mask_t client_asking;
+  client_mask_t client_on_write_bank;
   client_mask_t client_lost_read;
   client_mask_t client_lost_read_q;
   client_mask_t client_lost;
@@ -261,16 +262,17 @@ module cit_gbuf_checker
   always_comb begin
     write_yield = 1'b0;
     for (int client = 0; client < NUM_CLIENTS; client++) begin
+      client_on_write_bank[client] = same_bank(client, CLIENT_KVQ_WR);
       client_asking[client] = client_head_valid[client] && ((client < CLIENT_CORE_RD)
           || !core_blocked_s0[(client-CLIENT_CORE_RD)%NUM_CORES]);
       client_lost_read[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
           && client_head_valid[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD);
       client_lost[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
           && !client_grant_s0[client]
-          && ((client_grant_s0[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD))
-              || (client_grant_s0[CLIENT_KVQ_WR] && same_bank(client, CLIENT_KVQ_WR)));
-      if ((client != CLIENT_KVQ_RD) && (client != CLIENT_KVQ_WR) && client_asking[client]
-          && same_bank(client, CLIENT_KVQ_WR) && client_lost_q[client]) begin
+          && ((client_grant_s0[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD)) ||
+          (client_grant_s0[CLIENT_KVQ_WR] && same_bank(client, CLIENT_KVQ_WR)));
+      if ((client != CLIENT_KVQ_RD) && (client != CLIENT_KVQ_WR) && client_lost_q[client]
+          && client_asking[client] && client_on_write_bank[client]) begin
         write_yield = 1'b1;
       end
     end
@@ -285,7 +287,7 @@ module cit_gbuf_checker
       write_yielded_q    <= 1'b0;
     end else begin
       client_lost_read_q <= client_lost_read;
-      client_lost_q      <= client_lost;
+      client_lost_q <= client_lost;
       write_yielded_q    <= client_head_valid[CLIENT_KVQ_WR] && !client_grant_s0[CLIENT_KVQ_WR]
           && (write_yielded_q || write_yield);
     end
@@ -298,8 +300,8 @@ module cit_gbuf_checker
   a_kvq_ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> client_ready_q[CLIENT_KVQ_RD] == ((queue_count_q[CLIENT_KVQ_RD]
-      != queue_count_t'(GBUF_REQ_DEPTH)) && !$past(
+  ) |-> client_ready_q[CLIENT_KVQ_RD] ==
+      ((queue_count_q[CLIENT_KVQ_RD] != queue_count_t'(GBUF_REQ_DEPTH)) && !$past(
       |(client_lost_read & client_lost_read_q)
   )))
   else $error("gbuf quantizer read ready does not follow the two-loss rule");
