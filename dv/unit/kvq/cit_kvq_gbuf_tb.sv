@@ -3,53 +3,53 @@ module cit_kvq_gbuf_tb
   import cit_pkg::*;
   import cit_kvq_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Work from the STMU
-    input  logic                                        stmu_kvq_work_valid,
-    input  kvq_work_t                                   stmu_kvq_work,
-    output logic                                        kvq_stmu_work_ready,
-    output logic                                        kvq_stmu_done_valid,
-    output kvq_done_t                                   kvq_stmu_done,
+    input  logic                            stmu_kvq_work_valid,
+    input  kvq_work_t                       stmu_kvq_work,
+    output logic                            kvq_stmu_work_ready,
+    output logic                            kvq_stmu_done_valid,
+    output kvq_done_t                       kvq_stmu_done,
     // DMA landing beats, written to the buffer and snooped when the buffer takes them
-    input  logic                                        dma_kvq_land_valid,
-    input  gbuf_wr_req_t                                dma_kvq_land,
-    output logic                                        gbuf_dma_wr_ready,
+    input  logic                            dma_kvq_land_valid,
+    input  gbuf_wr_req_t                    dma_kvq_land,
+    output logic                            gbuf_dma_wr_ready,
     // Quantizer's buffer ports, observed
-    output logic                                        kvq_gbuf_rd_valid,
-    output gbuf_rd_req_t                                kvq_gbuf_rd_req,
-    output logic                                        gbuf_kvq_rd_ready,
-    output logic                                        kvq_gbuf_wr_valid,
-    output gbuf_wr_req_t                                kvq_gbuf_wr_req,
-    output logic                                        gbuf_kvq_wr_ready,
+    output logic                            kvq_gbuf_rd_valid,
+    output gbuf_rd_req_t                    kvq_gbuf_rd_req,
+    output logic                            gbuf_kvq_rd_ready,
+    output logic                            kvq_gbuf_wr_valid,
+    output gbuf_wr_req_t                    kvq_gbuf_wr_req,
+    output logic                            gbuf_kvq_wr_ready,
     // Staging decrements, answered by the testbench
-    output logic                                        kvq_gbuf_dec_valid,
-    output slot_ref_t                                   kvq_gbuf_dec,
-    input  logic                                        gbuf_kvq_dec_ready,
+    output logic                            kvq_gbuf_dec_valid,
+    output slot_ref_t                       kvq_gbuf_dec,
+    input  logic                            gbuf_kvq_dec_ready,
     // Core reads
-    input  logic                        [NUM_CORES-1:0] core_gbuf_rd_valid,
-    input  gbuf_rd_req_t                [NUM_CORES-1:0] core_gbuf_rd_req,
-    output logic                        [NUM_CORES-1:0] gbuf_core_rd_ready,
-    output logic                        [NUM_CORES-1:0] gbuf_core_rdata_valid,
+    input  logic         [   NUM_CORES-1:0] core_gbuf_rd_valid,
+    input  gbuf_rd_req_t [   NUM_CORES-1:0] core_gbuf_rd_req,
+    output logic         [   NUM_CORES-1:0] gbuf_core_rd_ready,
+    output logic         [   NUM_CORES-1:0] gbuf_core_rdata_valid,
     // Flags and drain
-    output logic                     [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite,
-    input  logic                     [NUM_JOB_TAGS-1:0] cmd_unit_drain,
-    output logic                     [NUM_JOB_TAGS-1:0] kvq_stmu_drained
+    output logic         [NUM_JOB_TAGS-1:0] kvq_cmd_nonfinite,
+    input  logic         [NUM_JOB_TAGS-1:0] cmd_unit_drain,
+    output logic         [NUM_JOB_TAGS-1:0] kvq_stmu_drained
 );
 
-  logic                         land_taken;
-  logic                         gbuf_kvq_rdata_valid;
-  gbuf_word_t                   gbuf_kvq_rdata;
+  logic                          land_taken;
+  logic                          gbuf_kvq_rdata_valid;
+  gbuf_word_t                    gbuf_kvq_rdata;
   // Core data and the slot ports are left open, as only the timing of the cores matters here.
   /* verilator lint_off UNUSEDSIGNAL */
-  gbuf_word_t   [NUM_CORES-1:0] gbuf_core_rdata;
-  logic                         gbuf_stmu_alloc_ready;
-  logic                         gbuf_stmu_grant_valid;
-  slot_ref_t                    gbuf_stmu_grant;
-  logic                         gbuf_stmu_slot_ready;
-  logic                         gbuf_kvq_dec_ready_unused;
-  logic         [NUM_CORES-1:0] gbuf_core_dec_ready;
-  logic      [NUM_KV_SLOTS-1:0] gbuf_stmu_kv_idle;
+  gbuf_word_t [   NUM_CORES-1:0] gbuf_core_rdata;
+  logic                          gbuf_stmu_alloc_ready;
+  logic                          gbuf_stmu_grant_valid;
+  slot_ref_t                     gbuf_stmu_grant;
+  logic                          gbuf_stmu_slot_ready;
+  logic                          gbuf_kvq_dec_ready_unused;
+  logic       [   NUM_CORES-1:0] gbuf_core_dec_ready;
+  logic       [NUM_KV_SLOTS-1:0] gbuf_stmu_kv_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LANDING SNOOP

@@ -71,15 +71,15 @@ Every figure below was measured in simulation or in the flow on this
 repository, with the make target named beside it.
 
 This is not yet release 1.0. `cit_kvq` misses timing by 830.4 ps and the placed
-global buffer by 482.0 ps, the layout of most units and the synthesis of
+global buffer missed by 482.0 ps before its fix was placed, the layout of most units and the synthesis of
 `cit_stmu` and of the minimal build are open, and the missed targets are
 listed under Known issues.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.01% (8,646,715 busy cycles), bit-exact, key sets of all 32,768 query rows checked, with the rotation and the V middles (FMCU latency 14). The registered K and V buffer writes of `cit_sas` came after this run and leave one pass (one head, 512 queries) at 144,802 busy cycles, the same as before them | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
-| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.48% (missed), DRAM bytes 1.0000 times the minimum for 30 KV slots (32,505,856 bytes, compulsory 12,582,912), quantizer 1,243.7 cycles per KV tile in the job (budget 1,024, missed), bit-exact, key sets of 16,384 query rows checked. The RTL before the V middles, with 31 KV slots, gave 74.47% and 31,850,496 bytes. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
-| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles | `make test-kvq` |
+| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.48% (missed), DRAM bytes 1.0000 times the minimum for 30 KV slots (32,505,856 bytes, compulsory 12,582,912), quantizer 1,243.7 cycles per KV tile in the job (budget 1,024, missed, before the quantizer's share of the buffer banks and not run since), bit-exact, key sets of 16,384 query rows checked. The RTL before the V middles, with 31 KV slots, gave 74.47% and 31,850,496 bytes. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
+| quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles. Joined to the global buffer with four cores copying KV slots (3.1 words per cycle): 1,016.1 for the 25 of 30 tiles that landed ahead, 1,027.1 over all 30, 1,070.7 landing just in time; the arbitration before gave 1,271.1 | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
 | top-level tests, default build | bit-exact | 53 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 6 windowed, 2 INT8-output, 12 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All pass | `make test-top` |
@@ -87,13 +87,13 @@ listed under Known issues.
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass (489,591 and 1,054,022 cycles), on a build that still held a windowed-only residency change that was then taken out | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
-| formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse) | proved at small sizes | 16 of 16 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
+| formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse, crossbar write head waits) | proved at small sizes | 18 of 18 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 90,166 with `cit_fmcu_mid`, +557.4 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
 | `cit_gbuf` (banks, crossbar with request queues, registered alloc ready, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,119.9 ps setup at WC, +67.0 ps hold at BC, 115,353 cells, 64 macros | `make synth-part UNIT=cit_gbuf` |
-| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -482.0 ps setup at WC (missed, 4 endpoints) with the crossbar's request queues, on the slot allocator's decrement inputs (`core_gbuf_dec`, `kvq_gbuf_dec`) through the count update into the registered allocation ready; +9.9 ps hold at BC, 204,594 cells and 64 macros after placement. The old crossbar gave -81.2 ps on its arbitration | `make place UNIT=cit_gbuf` |
+| `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -482.0 ps setup at WC (missed, 4 endpoints) with the crossbar's request queues, on the slot allocator's decrement inputs (`core_gbuf_dec`, `kvq_gbuf_dec`) through the count update into the registered allocation ready; +9.9 ps hold at BC, 204,594 cells and 64 macros after placement. The old crossbar gave -81.2 ps on its arbitration. The decrement inputs are now registered, and that RTL has not been placed | `make place UNIT=cit_gbuf` |
 | `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, 71,467 cells; `cit_dma` +1,100.5 / +72.8 ps, 31,063 cells | `make synth-part UNIT=...` |
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
 | `cit_kvq` after synthesis, first whole run | no negative slack at 2,500 ps | -830.4 ps setup at WC (missed, 73 endpoints in the rotation's row exponent and the lane subtractors), -2.0 ps hold at BC on RAM data pins before clock-tree synthesis, 756,705 cells and 17 macros | `make synth-part UNIT=cit_kvq` |
@@ -135,8 +135,12 @@ with its reason.
   minimum by 2.1% and took 1.0 point of utilization (74.47% before). The 8-head
   run was not made. The quantizer serves a d = 128 KV tile in 1,018.1 cycles
   when its tiles have landed ahead and 1,068.2 when they land just in time
-  (`make test-kvq`), but in the job it takes 1,243.7 cycles per tile, where
-  the cores' reads share its banks (design review finding X4). The main
+  (`make test-kvq`), but in the job it took 1,243.7 cycles per tile, where
+  the cores' reads share its banks (design review finding X4). The quantizer
+  now has a guaranteed share of the banks (Microarchitecture, Global buffer),
+  and its unit test with the global buffer and four cores copying KV slots
+  gives 1,016.1 cycles per tile that landed ahead (1,271.1 with the old
+  arbitration); the job was not run again. The main
   limit is the tile manager's wait for a victim: a group's union box is
   larger than the 30 KV slots, so a miss waits until every core has copied
   the tile it replaces. Keeping two slots out of residency gave 88.2% at
@@ -155,19 +159,16 @@ with its reason.
   and every path between units keeps more than 1,296 ps. `cit_stmu` at 30
   KV slots and every part of the minimal build were not synthesized, for
   time (Implementation, Whole block).
-- The placed global buffer misses by 482.0 ps at WC (`make place
-  UNIT=cit_gbuf`, 3.5 hours on the shared machine). The crossbar's request
-  queues cleared the old miss on its arbitration, and the worst paths now
-  run from the slot allocator's decrement ports (`core_gbuf_dec`,
-  `kvq_gbuf_dec`, each arriving 500 ps into the cycle by the SDC's port
-  budget) through the slot count update into the registered allocation
-  ready and the slot counts (four endpoints, -482.0, -182.9 and -41.5 ps).
-  Synthesis alone showed +1,119.9 ps, because the wires of the 30 slot
-  counts spread across the unit. The decrements must be registered as they
-  enter the allocator, which delays a freed slot by one cycle, and that
-  change is not made. The allocation ready is a flop, so a request for a
-  class without a free slot waits one more cycle and two allocations are at
-  least two cycles apart.
+- The placed global buffer missed by 482.0 ps at WC (`make place
+  UNIT=cit_gbuf`, 3.5 hours on the shared machine), on paths from the slot
+  allocator's decrement ports (`core_gbuf_dec`, `kvq_gbuf_dec`, each
+  arriving 500 ps into the cycle by the SDC's port budget) through the slot
+  count update into the registered allocation ready and the slot counts
+  (four endpoints, -482.0, -182.9 and -41.5 ps). The decrements are now
+  registered as they enter the allocator, so a freed slot is free one cycle
+  later, and the placement has not been run again. The allocation ready is a
+  flop, so a request for a class without a free slot waits one more cycle and
+  two allocations are at least two cycles apart.
 - Layout is met for five of the 15 runs of `make pnr`: `cit_recip`,
   `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and `cit_fp32_mul`. The
   detailed route of `cit_dma` holds about 8 GB whatever its thread count and
@@ -211,10 +212,20 @@ with its reason.
   passed every step in 3,298 s with 12,671 processor seconds (16,801 before
   the changes), which is 1,760 to 1,820 s on 8 idle cores at the 87% to
   90% use of the earlier runs (Verification, CI step times).
-- The quantizer drops a draining tag's queued items 13 cycles after the
-  drain rises (`DROP_DELAY`). The bound follows from the DMA's landing queue,
-  which lands at most one beat of the tag after the drain, and from the
-  global buffer's round robin (Microarchitecture, Quantizer). It is argued
-  and asserted in the quantizer's checker, and a unit-test stream lands a
-  beat 12 cycles into the drain, but it is not proved, and a change to either
-  unit must keep it.
+- The quantizer drops a draining tag's queued items 27 cycles after the
+  drain rises (`DROP_DELAY`, 13 before the quantizer's share of the buffer
+  banks). The bound follows from the DMA's landing queue, which lands at most
+  one beat of the tag after the drain, and from the global buffer's
+  arbitration, which grants a DMA head by cycle 25 at the head
+  (Microarchitecture, Quantizer). The arbitration's part is proved on a
+  crossbar cut to 2 banks (`make formal-gbuf_xbar_wait`) and asserted at full
+  size. The DMA's part is argued and asserted, and a unit-test stream lands a
+  beat 26 cycles into the drain, but it is not proved.
+- With four cores copying KV slots, the global buffer holds the DMA's
+  landing ready low in about 8.5% of the cycles (6,654 of 78,007), so the
+  landing falls behind the quantizer's reads in the unit test's queued
+  stream: 5 of its 30 tiles land late and the average over all tiles is
+  1,027.1 cycles, above the 1,024 budget. The test checks the tiles that
+  landed ahead (`make test-kvq`). The landing loses its bank to the
+  quantizer's read and write and shares the rest with the cores by round
+  robin, and no share is set aside for it.
