@@ -48,6 +48,7 @@ module cit_gbuf_slots
   count_t     [NUM_SLOTS-1:0] slot_count_next;
   slot_gen_t  [NUM_SLOTS-1:0] slot_gen_next;
   slot_mask_t                 slot_update;
+  slot_mask_t                 slot_zero_next;
   slot_gen_t                  alloc_gen;
 
   slot_mask_t                 slot_free;
@@ -116,8 +117,7 @@ module cit_gbuf_slots
   // request waits a cycle when a class is full and allocs come at most every other cycle.
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_free_next[slot] = slot_update[slot] ?
-          (!slot_held_next[slot] && (slot_count_next[slot] == '0)) : slot_free[slot];
+      slot_free_next[slot] = !slot_held_next[slot] && slot_zero_next[slot];
     end
     stage_free_next = |(slot_free_next & STAGE_SLOTS);
     q_free_next = |(slot_free_next & Q_SLOTS);
@@ -217,6 +217,7 @@ module cit_gbuf_slots
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       logic   [NUM_DECS-1:0] dec_hit;
       count_t                dec_count;
+      count_t                base_count;
       count_t                add_count;
       logic                  op_hit;
       for (int dec = 0; dec < NUM_DECS; dec++) begin
@@ -230,12 +231,18 @@ module cit_gbuf_slots
 
       slot_held_next[slot] = slot_held_q[slot]
           && !(op_hit && stmu_gbuf_slot_op.op == SLOT_OP_RELEASE);
-      slot_count_next[slot] = slot_count_q[slot] + add_count - dec_count;
+      // The zero test skips the add, so the op port stays off the adder on the way to the
+      // allocation ready. The count less its registered decrements comes from flops, and an
+      // add can only keep it from zero.
+      base_count = slot_count_q[slot] - dec_count;
+      slot_count_next[slot] = base_count + add_count;
+      slot_zero_next[slot] = (base_count == '0) && (add_count == '0);
       slot_gen_next[slot] = slot_gen_q[slot];
       slot_update[slot] = op_hit || (|dec_hit);
       if (alloc_fire && alloc_pick[slot]) begin
         slot_held_next[slot]  = 1'b1;
         slot_count_next[slot] = '0;
+        slot_zero_next[slot]  = 1'b1;
         slot_gen_next[slot]   = slot_gen_q[slot] + slot_gen_t'(1);
         slot_update[slot]     = 1'b1;
       end
