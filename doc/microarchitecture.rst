@@ -92,7 +92,8 @@ at most once each before it, and loses to the quantizer's read and write in
 the cycles between. In the worst case the quantizer takes four cycles of
 every five (three reads, then a write head that has already yielded, then a
 free cycle in which the next write head yields), and the DMA head is granted
-by cycle 25 at the head, counted from 0. The write order never holds back the
+by cycle ``5 (NUM_CORES + 1)`` (25) at the head, counted from 0. The bound
+is five cycles per grant for any number of cores. The write order never holds back the
 DMA or the quantizer's writes, so these bounds hold for any requests of the
 other clients. ``make formal-gbuf_xbar_wait`` proves both bounds on a
 crossbar cut to 2 banks of 2 words with the four cores kept, and its cover
@@ -148,16 +149,26 @@ their reads retire. A slot is free when it is not held and its count is zero,
 and any operation that carries an old generation is dropped.
 
 The allocator registers the decrements as they enter, because the decrement
-ports arrive late in the cycle, and applies them in the next cycle. A slot
-that a decrement frees is therefore free one cycle after the handshake, and
-its generation is compared in the cycle the decrement is applied. The
-decrement readies and the op ready are high whenever the unit is out of
-reset, so they never depend on a valid. A decrement of the current generation
-that waits in the register means the slot's count is at least one, so the
-slot is neither free nor idle (``gbuf_stmu_kv_idle``) until it is applied.
-The counts have one bit more than ``REF_W``, because an add accepted while
-decrements of the slot wait in the register holds the count above what the
-readers owe for one cycle.
+ports arrive late in the cycle, and applies them one cycle later. The
+readies of the decrement ports and of the op port are high whenever the unit
+is out of reset, so they never depend on a valid. For a KV slot the idle flag
+(``gbuf_stmu_kv_idle``) is decoded from the count register with no register
+after it:
+
+* An add taken in cycle n raises the count at the end of n, so the slot is
+  not idle from cycle n+1.
+* A decrement taken in cycle n waits in the input register in cycle n+1 and
+  lowers the count at the end of n+1. A slot whose count it takes to zero is
+  idle, and free if it is released, from cycle n+2, one cycle later than
+  without the register. The allocation ready can rise in that cycle.
+* A decrement of the current generation in the input register means that
+  the count is at least one, so the slot is neither free nor idle while it
+  waits. Its generation is compared when it is applied.
+
+The count keeps ``REF_W`` bits. With the decrements in the input register it
+can hold more than the readers still owe for one cycle, but never more than
+the adds since the slot was last idle, and the tile manager keeps those
+within ``REF_W`` bits (Tile manager).
 
 Job flow
 --------

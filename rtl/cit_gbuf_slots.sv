@@ -29,12 +29,9 @@ module cit_gbuf_slots
 );
 
   localparam int unsigned NUM_DECS = 1 + NUM_CORES;
-  // A count can run past what is owed by the decrements still in the input
-  // register, so it has one bit more than REF_W.
-  localparam int unsigned COUNT_W = REF_W + 1;
 
   typedef logic [NUM_SLOTS-1:0] slot_mask_t;
-  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [REF_W-1:0] count_t;
 
   localparam slot_mask_t STAGE_SLOTS = slot_mask_t'((64'd1 << NUM_STAGE_SLOTS) - 64'd1);
   localparam slot_mask_t Q_SLOTS = slot_mask_t'(((64'd1 << NUM_Q_SLOTS) - 64'd1) << FIRST_Q_SLOT);

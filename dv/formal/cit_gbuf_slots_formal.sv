@@ -110,8 +110,8 @@ module cit_gbuf_slots_formal
 
   // REFERENCE MODEL
   // The count is kept wider than the unit's, so a wrap shows as a mismatch. A decrement is
-  // applied the cycle after its handshake, and the count owed by the readers leaves out the
-  // decrements already accepted.
+  // applied the cycle after its handshake. The tile manager keeps the count within REF_W bits
+  // with the decrements still in the input register.
   logic      model_held_q;
   wide_t     model_count_q;
   slot_gen_t model_gen_q;
@@ -192,7 +192,7 @@ module cit_gbuf_slots_formal
       assume (!alloc_stalled_q || (stmu_gbuf_alloc_valid && stmu_gbuf_alloc_class == alloc_class_q));
       assume (!op_hit || (delivered_q && model_held_q));
       assume (dec_count + new_count <= model_count_q);
-      assume (model_count_q + add_count - dec_count - new_count <= wide_t'(COUNT_MAX));
+      assume (model_count_q + add_count - dec_count <= wide_t'(COUNT_MAX));
     end
   end
 

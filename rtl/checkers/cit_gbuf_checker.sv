@@ -52,12 +52,12 @@ module cit_gbuf_checker
     input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
     input logic [NUM_CORES-1:0] core_blocked_s0,
 
-    input logic      [   NUM_SLOTS-1:0]          slot_held_q,
-    input logic      [   NUM_SLOTS-1:0][REF_W:0] slot_count_q,
-    input slot_gen_t [   NUM_SLOTS-1:0]          slot_gen_q,
-    input logic      [   NUM_SLOTS-1:0]          slot_free,
-    input logic      [   NUM_SLOTS-1:0]          alloc_pick,
-    input logic      [NUM_KV_SLOTS-1:0]          gbuf_stmu_kv_idle
+    input logic      [   NUM_SLOTS-1:0]            slot_held_q,
+    input logic      [   NUM_SLOTS-1:0][REF_W-1:0] slot_count_q,
+    input slot_gen_t [   NUM_SLOTS-1:0]            slot_gen_q,
+    input logic      [   NUM_SLOTS-1:0]            slot_free,
+    input logic      [   NUM_SLOTS-1:0]            alloc_pick,
+    input logic      [NUM_KV_SLOTS-1:0]            gbuf_stmu_kv_idle
 );
 
   localparam int unsigned NUM_CLIENTS = 3 + NUM_CORES;
@@ -70,7 +70,7 @@ module cit_gbuf_checker
   localparam int unsigned COUNT_MAX = (1 << REF_W) - 1;
 
   typedef logic [NUM_SLOTS-1:0] slot_mask_t;
-  typedef logic [REF_W:0] count_t;  // the allocator's width, one bit above REF_W
+  typedef logic [REF_W-1:0] count_t;
 
   // disable iff reads the asynchronous reset, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
@@ -498,8 +498,8 @@ module cit_gbuf_checker
   // SHADOW SLOT STATE
   // The shadow follows the ports only. A grant is applied when it appears on
   // the grant register, the cycle after its alloc was accepted, and a decrement
-  // the cycle after its handshake. The tile manager's protocol limits the count
-  // owed by the readers, which leaves out decrements already accepted.
+  // the cycle after its handshake. The tile manager keeps the count, with the
+  // decrements still in the input register, within REF_W bits.
   slot_mask_t                 shadow_held_q;
   count_t     [NUM_SLOTS-1:0] shadow_count_q;
   slot_gen_t  [NUM_SLOTS-1:0] shadow_gen_q;
@@ -593,7 +593,7 @@ module cit_gbuf_checker
       held_next[slot] = held_granted[slot] && !(op_hit && stmu_gbuf_slot_op.op == SLOT_OP_RELEASE);
       if (32'(count_granted[slot]) + add_total < dec_total + new_total) begin
         count_underflow = 1'b1;
-      end else if (32'(count_granted[slot]) + add_total - dec_total - new_total > COUNT_MAX) begin
+      end else if (32'(count_granted[slot]) + add_total - dec_total > COUNT_MAX) begin
         count_overflow = 1'b1;
       end
       count_next[slot] = count_t'(32'(count_granted[slot]) + add_total - dec_total);
@@ -770,6 +770,23 @@ module cit_gbuf_checker
   else $error("slot grant shown again after the tile manager took it");
 
   // KV IDLE VECTOR
+  // A KV slot is idle from the cycle after its count reaches zero. It is not idle in the cycle
+  // after an add of the current generation, nor while a decrement waits in the input register.
+  logic [NUM_KV_SLOTS-1:0] kv_add_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_add_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_KV_SLOTS; slot++) begin
+        kv_add_q[slot] <= stmu_gbuf_slot_valid && gbuf_stmu_slot_ready
+            && (stmu_gbuf_slot_op.op == SLOT_OP_ADD) && (stmu_gbuf_slot_op.count != '0)
+            && (32'(stmu_gbuf_slot_op.slot) == FIRST_KV_SLOT + slot)
+            && (stmu_gbuf_slot_op.gen == slot_gen_q[FIRST_KV_SLOT+slot]);
+      end
+    end
+  end
+
   for (genvar slot = 0; slot < NUM_KV_SLOTS; slot++) begin : g_kv_idle
     a_kv_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -780,6 +797,11 @@ module cit_gbuf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_pending[FIRST_KV_SLOT+slot] |-> !gbuf_stmu_kv_idle[slot])
     else $error("KV slot idle with a decrement still in the input register");
+
+    a_kv_idle_after_add :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kv_add_q[slot] |-> !gbuf_stmu_kv_idle[slot])
+    else $error("KV slot idle in the cycle after an add");
   end
 
   /* verilator lint_on SYNCASYNCNET */

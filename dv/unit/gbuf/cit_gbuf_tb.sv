@@ -974,16 +974,13 @@ module cit_gbuf_tb;
     expect_grant(target.slot, target.gen + 1'b1);
     target.gen = target.gen + 1'b1;
 
-    // An add in the cycle of five decrements at the largest count. The stored count runs past
-    // the REF_W range while the decrements wait in the input register.
+    // An add in the cycle of four decrements, which reach the count a cycle after the add
     send_op(SLOT_OP_ADD, target, 4);
     settle_slots();
     send_op(SLOT_OP_ADD, target, 3);
+    send_decs(5'b01111, target);
     settle_slots();
-    send_op(SLOT_OP_ADD, target, 3);
-    send_decs('1, target);
-    settle_slots();
-    send_decs('1, target);
+    send_decs(5'b00111, target);
     settle_slots();
     send_op(SLOT_OP_RELEASE, target, 0);
     settle_slots();
