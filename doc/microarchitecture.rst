@@ -42,16 +42,63 @@ its ready stay high.
 
 * The quantizer's read head always wins its bank, so its data returns exactly
   ``GBUF_RD_LATENCY`` (5) cycles after the request handshake: one cycle in the
-  queue and four from the grant. Its ready drops for one cycle after it took a
-  bank that another head also asked for, so the other clients get a contested
-  bank at least every other cycle.
-* The other six clients share each bank by round robin. Reads of one word by
-  several cores in one cycle share one bank access.
+  queue and four from the grant. Its ready drops for one cycle when the head of
+  another client has lost its bank to the quantizer's read in two cycles in a
+  row.
+* The quantizer's write head wins its bank over the DMA and the cores, except
+  that it yields the bank once to a head of the DMA or of a core that lost its
+  bank to the quantizer's read or write in the cycle before.
+* The DMA and the four cores share each bank by round robin. Reads of one word
+  by several cores in one cycle share one bank access.
 * A core's data returns in request order, marked by ``gbuf_core_rdata_valid``,
   no earlier than ``GBUF_RD_LATENCY`` cycles after the handshake and later when
   its head waits for the bank. The intake keeps the slot offset of each read
   in flight in a return FIFO of ``GBUF_REQ_DEPTH + GBUF_RD_LATENCY + 1`` (8)
   entries and issues a read only while that FIFO has room.
+
+The quantizer reads a staging tile in address order, and every staging slot
+starts at bank 0, so two consecutive read heads of the quantizer are never on
+the same bank. A head that loses its bank to the quantizer's read therefore
+does not lose it again in the next cycle, and the read's ready stays high
+through a stream of reads. A core that copies a slot in step with the
+quantizer loses one cycle and then trails it by one bank. The quantizer's
+writes also run in address order, so the yield only comes into play where a
+head has just lost to the quantizer, mostly where the quantizer's read and
+write meet on one bank.
+
+The quantizer needs both shares. A KV tile takes 1,024 reads, and while a K
+item reads, the quantizer writes the K item's 272 words and drains the 160
+words of the V item before it from the corner turn. If those writes fall
+behind, the next V item waits for the corner turn before it reads. The rule
+this replaces dropped the read's ready after every contested grant, so a core
+reading banks in order caught up with the quantizer each time and the two
+locked into a three-cycle pattern in which the quantizer read two words. Its
+writes shared the round robin with the DMA and the cores, and fell behind
+while four cores copied slots.
+
+``make test-kvq`` runs the quantizer joined to the global buffer with four
+cores copying KV slots, and fails when the tiles that landed ahead take more
+than the 1,024-cycle budget on average, or the tiles landing just in time
+more than 1,088 cycles (Quantizer, Write-out). The DMA's beats share the
+banks as well, so the landing cannot stay a tile ahead of the reads for a
+whole stream.
+
+Because the drop needs two losses to the read in a row and the ready is a
+flop, a head can lose its bank to the read in at most three cycles in a row,
+and the read then leaves the bank for two cycles. A write head yields at most
+once and otherwise loses only to the read, so it is granted by its 6th cycle
+at the head. A DMA head shares the round robin with the four cores, which win
+at most once each before it, and loses to the quantizer's read and write in
+the cycles between. In the worst case the quantizer takes four cycles of
+every five (three reads, then a write head that has already yielded, then a
+free cycle in which the next write head yields), and the DMA head is granted
+by cycle ``5 (NUM_CORES + 1)`` (25) at the head, counted from 0. The bound
+is five cycles per grant for any number of cores. The write order never holds back the
+DMA or the quantizer's writes, so these bounds hold for any requests of the
+other clients. ``make formal-gbuf_xbar_wait`` proves both bounds on a
+crossbar cut to 2 banks of 2 words with the four cores kept, and its cover
+task reaches both, so neither is loose. The buffer's checker asserts them at
+full size in every simulation.
 
 Requests that meet on one word follow these rules:
 
@@ -100,6 +147,28 @@ increments its generation. The tile manager adds the number of readers and
 later releases its hold. The quantizer and the cores decrement the count when
 their reads retire. A slot is free when it is not held and its count is zero,
 and any operation that carries an old generation is dropped.
+
+The allocator registers the decrements as they enter, because the decrement
+ports arrive late in the cycle, and applies them one cycle later. The
+readies of the decrement ports and of the op port are high whenever the unit
+is out of reset, so they never depend on a valid. For a KV slot the idle flag
+(``gbuf_stmu_kv_idle``) is decoded from the count register with no register
+after it:
+
+* An add taken in cycle n raises the count at the end of n, so the slot is
+  not idle from cycle n+1.
+* A decrement taken in cycle n waits in the input register in cycle n+1 and
+  lowers the count at the end of n+1. A slot whose count it takes to zero is
+  idle, and free if it is released, from cycle n+2, one cycle later than
+  without the register. The allocation ready can rise in that cycle.
+* A decrement of the current generation in the input register means that
+  the count is at least one, so the slot is neither free nor idle while it
+  waits. Its generation is compared when it is applied.
+
+The count keeps ``REF_W`` bits. With the decrements in the input register it
+can hold more than the readers still owe for one cycle, but never more than
+the adds since the slot was last idle, and the tile manager keeps those
+within ``REF_W`` bits (Tile manager).
 
 Job flow
 --------
@@ -339,22 +408,27 @@ it. A dropped V item gives back its scale store at once, but the scale unit
 stays busy until the last inverse entry of the item is written, and no item
 starts its scales while it is busy.
 
-The delay is ``2 (NUM_CORES + 2) + 1`` (13) cycles. The DMA discards a
+The delay is ``5 (NUM_CORES + 1) + 2`` (27) cycles. The DMA discards a
 draining tag's beats before its landing queue and at the queue head, except
 a head that it offered before the drain and still holds, so at most one beat
-of the tag is accepted after the drain rises. The buffer accepts that beat
-in the cycle after its DMA queue head is granted, within
-``2 (NUM_CORES + 2)`` cycles of the drain, because each of the other
-``NUM_CORES + 1`` shared clients wins the bank at most once before that head
-and the quantizer's read takes a contested bank in at most two cycles of
-four. One more cycle covers the landing capture register, so the drop
-follows the count of that beat.
+of the tag is accepted after the drain rises. At worst that beat waits
+behind a full DMA request queue in the global buffer, and the buffer accepts
+it in the cycle after the queue head is granted.
 
-Both rules belong to other units (the DMA landing queue and the crossbar
-arbitration), and a change to either must keep this bound. The checker
+We count from the cycle the drain rises (cycle 0), with the DMA's queue head
+already waiting for its bank. The head is granted by cycle
+``5 (NUM_CORES + 1)`` (25) at the head (Global buffer): it needs one grant
+of the bank to each core and then its own, and the quantizer's read and
+write take at most four of every five cycles around them. The beat is
+accepted in cycle 26, and one more cycle covers the landing capture
+register, so the drop follows the count of that beat.
+
+The bound on the queue head is proved in ``make formal-gbuf_xbar_wait`` and
+asserted in the global buffer's checker. The DMA landing queue's rule is the
+DMA's own, and a change to it must keep this bound. The quantizer's checker
 asserts that no beat lands on a staging slot between its decrement and the
 next work item on it, and the late-beat abort stream of ``make test-kvq``
-lands the beat in the last cycle allowed.
+lands the beat in cycle 26 of the drain, the last cycle allowed.
 
 Core
 ----

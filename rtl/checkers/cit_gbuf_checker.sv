@@ -50,6 +50,7 @@ module cit_gbuf_checker
     input gbuf_addr_t [3+NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0] queue_addr_q,
     input logic [3+NUM_CORES-1:0] client_grant_s0,
     input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
+    input logic [NUM_CORES-1:0] core_blocked_s0,
 
     input logic      [   NUM_SLOTS-1:0]            slot_held_q,
     input logic      [   NUM_SLOTS-1:0][REF_W-1:0] slot_count_q,
@@ -238,6 +239,112 @@ module cit_gbuf_checker
       client_head_valid[CLIENT_KVQ_RD] |-> client_grant_s0[CLIENT_KVQ_RD])
   else $error("gbuf quantizer read head not granted");
 
+  // QUANTIZER SHARE
+  // A head that asks for the bank of the quantizer's read head loses it, and the read's ready
+  // drops for a cycle after a head has lost to the read in two cycles in a row, and only then.
+  // The quantizer's write wins over the DMA and the cores, except that a write head yields once
+  // to a head of theirs on its bank that lost to the quantizer's read or write in the cycle
+  // before.
+  client_mask_t client_asking;
+  client_mask_t client_on_write_bank;
+  client_mask_t client_lost_read;
+  client_mask_t client_lost_read_q;
+  client_mask_t client_lost;
+  client_mask_t client_lost_q;
+  logic         write_read_bank;
+  logic         write_yield;
+  logic         write_yielded_q;
+
+  function automatic logic same_bank(int client, int other);
+    return queue_addr_q[client][0][GBUF_BANK_W-1:0] == queue_addr_q[other][0][GBUF_BANK_W-1:0];
+  endfunction
+
+  always_comb begin
+    write_yield = 1'b0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      client_on_write_bank[client] = same_bank(client, CLIENT_KVQ_WR);
+      client_asking[client] = client_head_valid[client] && ((client < CLIENT_CORE_RD)
+          || !core_blocked_s0[(client-CLIENT_CORE_RD)%NUM_CORES]);
+      client_lost_read[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
+          && client_head_valid[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD);
+      client_lost[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
+          && !client_grant_s0[client]
+          && ((client_grant_s0[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD)) ||
+          (client_grant_s0[CLIENT_KVQ_WR] && same_bank(client, CLIENT_KVQ_WR)));
+      if ((client != CLIENT_KVQ_RD) && (client != CLIENT_KVQ_WR) && client_lost_q[client]
+          && client_asking[client] && client_on_write_bank[client]) begin
+        write_yield = 1'b1;
+      end
+    end
+    write_read_bank = client_head_valid[CLIENT_KVQ_RD] && same_bank(CLIENT_KVQ_WR, CLIENT_KVQ_RD);
+    write_yield = write_yield && !write_yielded_q && !write_read_bank;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_lost_read_q <= '0;
+      client_lost_q      <= '0;
+      write_yielded_q    <= 1'b0;
+    end else begin
+      client_lost_read_q <= client_lost_read;
+      client_lost_q <= client_lost;
+      write_yielded_q    <= client_head_valid[CLIENT_KVQ_WR] && !client_grant_s0[CLIENT_KVQ_WR]
+          && (write_yielded_q || write_yield);
+    end
+  end
+
+  a_read_lost_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(client_lost_read & client_grant_s0)))
+  else $error("gbuf head granted the bank of the quantizer's read");
+
+  a_kvq_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> client_ready_q[CLIENT_KVQ_RD] ==
+      ((queue_count_q[CLIENT_KVQ_RD] != queue_count_t'(GBUF_REQ_DEPTH)) && !$past(
+      |(client_lost_read & client_lost_read_q)
+  )))
+  else $error("gbuf quantizer read ready does not follow the two-loss rule");
+
+  a_write_precedence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      client_head_valid[CLIENT_KVQ_WR]
+      |-> client_grant_s0[CLIENT_KVQ_WR] == (!write_read_bank && !write_yield))
+  else $error("gbuf quantizer write grant does not follow its precedence and yield");
+
+  // HEAD WAIT BOUNDS
+  // The write order never holds a write back. A DMA head has at most one grant of each core
+  // before its own, in the cycles the quantizer leaves free, and is granted by cycle
+  // 5 (NUM_CORES + 1) at the head, counted from 0. The quantizer's write head is granted by
+  // cycle 5.
+  localparam int unsigned DMA_WAIT_MAX = 5 * (NUM_CORES + 1);
+  localparam int unsigned KVQ_WRITE_WAIT_MAX = 5;
+  localparam int unsigned HEAD_WAIT_W = $clog2(DMA_WAIT_MAX + 2);
+
+  typedef logic [HEAD_WAIT_W-1:0] head_wait_t;
+
+  for (genvar writer = 0; writer < 2; writer++) begin : g_write_wait
+    localparam int unsigned WRITER_CLIENT = (writer == 0) ? CLIENT_DMA_WR : CLIENT_KVQ_WR;
+    localparam int unsigned WAIT_MAX = (writer == 0) ? DMA_WAIT_MAX : KVQ_WRITE_WAIT_MAX;
+    head_wait_t head_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_wait_q <= '0;
+      end else if (!client_head_valid[WRITER_CLIENT] || client_grant_s0[WRITER_CLIENT]) begin
+        head_wait_q <= '0;
+      end else if (head_wait_q != head_wait_t'(WAIT_MAX + 1)) begin
+        head_wait_q <= head_wait_q + head_wait_t'(1);
+      end
+    end
+
+    a_write_head_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        client_head_valid[WRITER_CLIENT] && (head_wait_q >= head_wait_t'(WAIT_MAX))
+        |-> client_grant_s0[WRITER_CLIENT])
+    else $error("gbuf write client %0d waited past its bound at its queue head", WRITER_CLIENT);
+  end
+
   // READ LATENCY
   // The quantizer's handshakes, shifted by GBUF_RD_LATENCY, must equal its data valid. Core words
   // come back in request order, each no earlier than GBUF_RD_LATENCY cycles after its handshake.
@@ -390,7 +497,9 @@ module cit_gbuf_checker
 
   // SHADOW SLOT STATE
   // The shadow follows the ports only. A grant is applied when it appears on
-  // the grant register, the cycle after its alloc was accepted.
+  // the grant register, the cycle after its alloc was accepted, and a decrement
+  // the cycle after its handshake. The tile manager keeps the count, with the
+  // decrements still in the input register, within REF_W bits.
   slot_mask_t                 shadow_held_q;
   count_t     [NUM_SLOTS-1:0] shadow_count_q;
   slot_gen_t  [NUM_SLOTS-1:0] shadow_gen_q;
@@ -413,6 +522,9 @@ module cit_gbuf_checker
 
   logic       [ NUM_DECS-1:0] dec_valid;
   slot_ref_t  [ NUM_DECS-1:0] dec_ref;
+  logic       [ NUM_DECS-1:0] dec_valid_q;
+  slot_ref_t  [ NUM_DECS-1:0] dec_ref_q;
+  slot_mask_t                 dec_pending;  // current-generation decrement not yet applied
 
   assign alloc_fire = stmu_gbuf_alloc_valid && gbuf_stmu_alloc_ready;
 
@@ -458,21 +570,28 @@ module cit_gbuf_checker
     count_overflow  = 1'b0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       int unsigned dec_total;
+      int unsigned new_total;
       int unsigned add_total;
       logic        op_hit;
       dec_total = 0;
+      new_total = 0;
       for (int dec = 0; dec < NUM_DECS; dec++) begin
-        if (dec_valid[dec] && 32'(dec_ref[dec].slot) == slot
-            && dec_ref[dec].gen == gen_granted[slot]) begin
+        if (dec_valid_q[dec] && 32'(dec_ref_q[dec].slot) == slot
+            && dec_ref_q[dec].gen == gen_granted[slot]) begin
           dec_total++;
         end
+        if (dec_valid[dec] && 32'(dec_ref[dec].slot) == slot
+            && dec_ref[dec].gen == gen_granted[slot]) begin
+          new_total++;
+        end
       end
+      dec_pending[slot] = dec_total != 0;
       op_hit = stmu_gbuf_slot_valid && gbuf_stmu_slot_ready && 32'(stmu_gbuf_slot_op.slot) == slot
           && stmu_gbuf_slot_op.gen == gen_granted[slot];
       add_total = (op_hit && stmu_gbuf_slot_op.op == SLOT_OP_ADD)
           ? 32'(stmu_gbuf_slot_op.count) : 0;
       held_next[slot] = held_granted[slot] && !(op_hit && stmu_gbuf_slot_op.op == SLOT_OP_RELEASE);
-      if (32'(count_granted[slot]) + add_total < dec_total) begin
+      if (32'(count_granted[slot]) + add_total < dec_total + new_total) begin
         count_underflow = 1'b1;
       end else if (32'(count_granted[slot]) + add_total - dec_total > COUNT_MAX) begin
         count_overflow = 1'b1;
@@ -488,11 +607,15 @@ module cit_gbuf_checker
       shadow_gen_q       <= '0;
       alloc_fire_q       <= 1'b0;
       alloc_candidates_q <= '0;
+      dec_valid_q        <= '0;
+      dec_ref_q          <= '0;
     end else begin
       shadow_held_q  <= held_next;
       shadow_count_q <= count_next;
       shadow_gen_q   <= gen_granted;
       alloc_fire_q   <= alloc_fire;
+      dec_valid_q    <= dec_valid;
+      dec_ref_q      <= dec_ref;
       if (alloc_fire) begin
         alloc_candidates_q <= shadow_free & class_slots;
       end
@@ -565,6 +688,12 @@ module cit_gbuf_checker
   a_count_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !count_overflow)
   else $error("slot count overflow");
+
+  // The decrement readies are the reset flop alone, so they never wait on a valid.
+  a_dec_ready_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> gbuf_kvq_dec_ready && (&gbuf_core_dec_ready))
+  else $error("slot decrement ready low out of reset");
 
   // The allocator's own hold flags and counts follow the shadow exactly.
   a_slot_state_matches :
@@ -641,11 +770,38 @@ module cit_gbuf_checker
   else $error("slot grant shown again after the tile manager took it");
 
   // KV IDLE VECTOR
+  // A KV slot is idle from the cycle after its count reaches zero. It is not idle in the cycle
+  // after an add of the current generation, nor while a decrement waits in the input register.
+  logic [NUM_KV_SLOTS-1:0] kv_add_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_add_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_KV_SLOTS; slot++) begin
+        kv_add_q[slot] <= stmu_gbuf_slot_valid && gbuf_stmu_slot_ready
+            && (stmu_gbuf_slot_op.op == SLOT_OP_ADD) && (stmu_gbuf_slot_op.count != '0)
+            && (32'(stmu_gbuf_slot_op.slot) == FIRST_KV_SLOT + slot)
+            && (stmu_gbuf_slot_op.gen == slot_gen_q[FIRST_KV_SLOT+slot]);
+      end
+    end
+  end
+
   for (genvar slot = 0; slot < NUM_KV_SLOTS; slot++) begin : g_kv_idle
     a_kv_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
         gbuf_stmu_kv_idle[slot] == (slot_count_q[FIRST_KV_SLOT+slot] == '0))
     else $error("KV idle bit does not follow the slot count");
+
+    a_kv_idle_not_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_pending[FIRST_KV_SLOT+slot] |-> !gbuf_stmu_kv_idle[slot])
+    else $error("KV slot idle with a decrement still in the input register");
+
+    a_kv_idle_after_add :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kv_add_q[slot] |-> !gbuf_stmu_kv_idle[slot])
+    else $error("KV slot idle in the cycle after an add");
   end
 
   /* verilator lint_on SYNCASYNCNET */
@@ -659,6 +815,7 @@ bind cit_gbuf cit_gbuf_checker u_gbuf_checker (
     .queue_addr_q   (u_xbar.queue_addr_q),
     .client_grant_s0(u_xbar.client_grant_s0),
     .core_older_q   (u_xbar.core_older_q),
+    .core_blocked_s0(u_xbar.core_blocked_s0),
     .slot_held_q    (u_slots.slot_held_q),
     .slot_count_q   (u_slots.slot_count_q),
     .slot_gen_q     (u_slots.slot_gen_q),
