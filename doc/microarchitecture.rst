@@ -138,23 +138,63 @@ its fetches.
   cores served and the serve, first and last flags of each core's halves.
   The group's query tiles, the KV tiles of the union box and the groups of a
   unit are stepped by one T-major box walk.
-* The residency stage (``cit_stmu_resid``) keeps 30 entries, one per KV slot.
-  A visit whose tile is resident (tag compare over the entries) goes on as a
-  hit without a fetch. A miss takes a free entry, or else evicts the
-  resident entry whose next use is latest. The next-use key of each entry is
-  computed from the group ranges stored with the entry and the current
-  visit, and a comparator tree of two levels per stage picks the victim in
-  four cycles. The miss waits until the tree has seen the current visit and
-  until the victim has no pending reads: every post of it has been counted
-  at the slot and the slot's count is zero (``gbuf_stmu_kv_idle``). Choosing
-  among all resident tiles rather than among the idle ones keeps the
-  replacement optimal while the cores lag behind the fetches, at the cost of
-  a wait when the victim was posted recently. The release of the victim goes
-  straight to the slot port, and the issue stage allocates a new slot for the
-  fetch.
+* The residency stage (``cit_stmu_resid``) keeps ``RESID_ENTRIES`` (28)
+  entries, ``KV_RESERVE`` (2) fewer than there are KV slots. An entry holds a
+  KV tile with its job tag, the group ranges that use it, its slot and
+  generation, the number of its posts not yet counted at the slot, and its
+  posted count (below). A visit whose tile is resident (tag compare over the
+  entries) goes on as a hit without a fetch, once the slot count has room for
+  it. A miss takes a free entry, or else evicts the resident entry whose next
+  use is latest. The next-use key of each entry is computed from the group
+  ranges stored with the entry and the current visit, and a comparator tree
+  of two levels per stage picks the victim in four cycles. The miss waits
+  until the tree has seen the current visit, the victim's own slot has been
+  granted, and a release record is free with none open on the victim's
+  entry. It waits neither for the victim's posts to be counted nor for the
+  cores to read them, so the choice stays the latest next use even when the
+  cores lag behind the fetches. A victim is always of the visit's own job.
+* The victim's slot and its number of uncounted posts move to one of
+  ``RELEASE_RECORDS`` (2) release records, and the miss takes the entry at
+  once. The victim's posts were emitted before the miss, so the post stage
+  counts them before any post of the new tile. Each count that names the
+  entry goes to the entry's open record first, and the entry's own number of
+  uncounted posts includes them until they are counted. A record whose posts
+  have all been counted sends its release to the slot port, ahead of the
+  releases of retiring entries.
+* The issue stage allocates a new slot for the miss. The global buffer frees
+  a released slot only when its count reaches zero, so the cores read the
+  victim to the end while the miss lands in another slot, normally one of the
+  reserve. A windowed job therefore holds at most 28 slots in its entries and
+  2 in release records, plus released slots that are still being read. When
+  no KV slot is free, the fetch waits at allocation until the cores finish a
+  released slot. Every post of a released slot was counted before its
+  release and sits in a core queue or at a core ahead of the waiting fetch,
+  so the wait always ends.
+* The posted count of an entry is the sum of the counts added by its posts
+  since its slot was last seen with a count of zero (``gbuf_stmu_kv_idle``)
+  and no post of the entry uncounted. It is never below the slot count. A hit
+  goes on only while the posted count plus the number of cores it serves is
+  at most 7, the largest count a slot holds (``REF_W`` = 3), and waits
+  otherwise. A miss starts the posted count at the number of cores it serves.
+  The slot count therefore cannot overflow, whatever the depth of the queues
+  between the residency stage and the cores. The wait matters only when a
+  tile comes back for a later group before the cores have read its earlier
+  posts (see Lookahead). A waiting hit holds the visits behind it.
+* The zero test reads the slot recorded in the entry, which issue writes
+  when the fetch of a miss is granted. Until then the entry has an uncounted
+  post, so the test never reads the slot of the entry's previous tile. Issue
+  looks up the slot of a hit in fetch order, before it writes the grant of
+  any later miss, so a hit emitted before its entry was reused still takes
+  the slot of its own tile.
+* A visit that waits for room or for its victim is dropped like any other
+  visit when its tag starts to drain. Release records carry the job tag and
+  are emptied with the tag's entries once the tag is settled. Their slots
+  are still recorded as held, so the drain releases them. A slot released
+  before the drain is no longer recorded, and the cores drop its posts and
+  return their decrements.
 * At the end of a unit every resident entry retires. A retiring entry is
-  released once all of its posts have been counted, and only then can a
-  miss reuse it, so the job never holds more than 30 KV slots.
+  released once all of its posts have been counted, and only then can a miss
+  reuse the entry.
 * The address pipeline (``cit_stmu_agen``, five stages) computes the tile
   start as ``t * plane stride + h * row stride + w * token stride`` with one
   stage for the products. It also gives the row-0 output address of both
@@ -164,7 +204,8 @@ its fetches.
   entry. Post raises the slot count by the number of cores served, pushes one
   queue entry per core with that core's flags, and keeps the hold of a
   windowed KV slot (the residency stage releases it).
-* Post starts a fetched item once the quantizer has sent its two done
+* Post keeps up to ``PENDING_DEPTH`` (32) issued fetches in order, and
+  starts a fetched item once the quantizer has sent its two done
   messages. Done messages carry the job tag and are counted per tag, because
   the quantizer sends none for the work of a draining tag.
 * Every slot granted to the tile manager is recorded with its job tag and
@@ -198,43 +239,75 @@ slot port, and its residency entries are emptied.
 Lookahead
 ~~~~~~~~~
 
-How far fetches run ahead of the cores is bounded by the KV slots and the
-staging slots more than by the post stage's queue of four issued fetches. A fetch takes two staging slots and the
-quantizer frees them as it reads, so at most two fetches are landing or
-queued at the quantizer. The KV slots set the tighter bound. A group's union
-box is larger than the 30 KV slots on the target shape (70 tiles for the
-1x4x2 group), so optimal replacement keeps evicting tiles of the current
-group, and the tile whose next use is latest is mostly one that was posted a
-few visits earlier. The miss then waits until every core has copied that
-tile, and the fetch only starts after that.
+How far fetches run ahead of the cores is set by three limits:
 
-We measured this, before the KV slots went from 31 to 30, with the timed
-case of the tile manager's unit testbench, in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
-plus one beat per cycle, and each core 1,024 cycles per query half served,
-with two local K and V buffers. On the 16x32x32 target grid (one head) the
-residency stage waits for a victim in about 90% of the cycles, with a queue
-of four issued fetches or of 32. The deeper queue alone does not change the
-estimate. Choosing an idle victim among the tiles that are never used again
-raised it from 76.5% to 78.5% (79.3% to 81.4% with the quantizer at 512
-cycles per item) with the bytes at the optimal replay, but that change made
-the slot count overflow in ``window_244`` as well, so it is not built.
+* A fetch takes two staging slots and the quantizer frees them as it reads,
+  so at most two fetches are landing or queued at the quantizer. Issue stops
+  at the next miss until a staging slot is free, and the hits behind that
+  miss wait with it.
+* A group's union box is larger than the residency on the target shape (70
+  tiles for the 1x4x2 group against 28 entries), so optimal replacement keeps
+  evicting tiles of the current group, mostly one that was posted a few
+  visits earlier and is not yet read. Each such victim keeps its slot until
+  the cores have read it, and the misses that follow take the reserve. Once
+  every KV slot is held by an entry, a release record or a victim still
+  being read, the next miss waits at allocation for the cores to finish a
+  victim. The reserve is therefore the number of victims that can be read
+  while their replacements land.
+* A hit waits while its slot count has no room (Tile manager). On the target
+  shape a tile comes back about one group later, which is some 65,000 core
+  cycles, and its earlier posts have long been read by then. The wait binds
+  only when a small union box brings a tile back within a few visits.
 
-The queue is kept at four. With 32 entries a resident tile can be posted
-again for the next group before the cores have read its previous posts, and
-the slot count, which holds at most 7, overflowed in the ``window_244`` test.
-A deeper queue needs a hit to wait until its slot count is zero, or a wider
-count in the global buffer. The victim waits were counted by a
-probe bound into the residency stage for these runs, which is not kept.
+The post stage holds ``PENDING_DEPTH`` (32) issued fetches that wait for
+their done messages, and the fetch queue in front of issue holds four. The
+number of posts that can be outstanding on one slot is bounded by the queues
+rather than by the traversal: each core queue holds 48 posts, and a resident
+tile is posted once per group. A count wide enough for every post the queues
+can hold would need at least 8 bits in each slot of the global buffer, on
+the decrement path that already limits its timing after placement. The
+residency stage bounds the count instead (Tile manager), so ``REF_W`` stays
+at 3 and the queues can be made as deep as they pay.
 
-The wait goes away only if the residency stage keeps fewer entries than there
-are KV slots, so that a miss takes a free slot while its victim is still
-being read. The release can then go out as soon as the victim's posts are
-counted, because the global buffer frees a released slot only when its count
-reaches zero. In the same timed case, 29 entries over the 31 slots give
-88.2% (90.5% with the faster quantizer) at 1.045 times the byte minimum,
-which is computed for 31 slots. This is not built. It reads more than the byte
-minimum, which target 2 allows up to 1.15 times, and it changes how the
-residency stage and the byte minimum share ``NUM_KV_SLOTS``.
+The release records must not outnumber the reserve. While a miss waits for
+its slot, the other entries and the records then hold at most 29 of the 30
+KV slots. The remaining slot is free, released and being read, or held by
+an earlier dense fetch, so it frees without waiting for any later fetch. With more records than the
+reserve, every slot could be held by entries and records whose posts are
+queued behind the waiting miss.
+
+We chose the reserve with the timed case of the tile manager's unit
+testbench (``make test-stmu``, cases ``timed_16x32x32`` and
+``timed_4x32x32``). There the quantizer takes 675 cycles per K or V item,
+memory 200 cycles plus one beat per cycle, and each core 1,024 cycles per
+query half served, with two local K and V buffers. The byte ratio is the
+DRAM read bytes over the optimal replay through all 30 KV slots, which is
+the model's minimum. The unit test fails above 1.15 on any of its cases,
+and the ``long_t_tiles`` case, whose union boxes are long rows of tiles,
+reaches that bound first. Two release records were used, or one with a
+reserve of one.
+
+======= ======= ================== ================== ==================
+reserve entries 16x32x32 (ratio)   4x32x32 (ratio)    ``long_t_tiles``
+======= ======= ================== ================== ==================
+0       30      75.87% (1.0000)    94.70% (1.0000)    1.0000
+1       29      88.64% (1.0242)    96.54% (1.0202)    1.0629
+2       28      91.38% (1.0484)    97.08% (1.0404)    1.1136
+3       27      93.07% (1.0726)    97.33% (1.0606)    1.1521 (fails)
+4       26      94.36% (1.0968)    97.39% (1.0808)    1.1784 (fails)
+======= ======= ================== ================== ==================
+
+The first row is the RTL before this change, where a miss waited for the
+cores to read its victim. A reserve of 2 is the largest that keeps every
+case of the unit test inside 1.15. Without the release records, a miss
+waited for its victim's posts to be counted, and a reserve of 2 gave 87.63%
+on the target grid at the same bytes. The depth of the post stage queue made
+no difference in these runs between 4, 8, 16 and 32 entries, because the
+staging slots stop issue first. On the 4x32x32 grid at top level a queue of
+32 gave 90.05% against 89.41% with four, before the reserve, so we keep 32.
+The timed case estimates above the top-level runs (75.87% against 73.48% on
+the target grid before this change), because its quantizer has a fixed
+service time and its cores never contend for the global buffer.
 
 Quantizer
 ---------
