@@ -12,8 +12,11 @@ package cit_stmu_pkg;
   localparam int unsigned CORES_W = $clog2(NUM_CORES + 1);
   localparam int unsigned COORD_W = 8;  // tile index or token offset in one grid dimension
   localparam int unsigned EXTENT_W = 7;  // valid tokens of a tile in one dimension, 1..64
-  localparam int unsigned ENTRY_W = $clog2(NUM_KV_SLOTS);  // residency entry
-  localparam int unsigned PENDING_W = 5;  // posts of a resident tile not yet counted
+  localparam int unsigned KV_RESERVE = 2;  // KV slots outside residency
+  localparam int unsigned RESID_ENTRIES = NUM_KV_SLOTS - KV_RESERVE;
+  localparam int unsigned RELEASE_RECORDS = 2;  // evicted slots waiting for their counts
+  localparam int unsigned ENTRY_W = $clog2(RESID_ENTRIES);  // residency entry
+  localparam int unsigned PENDING_W = REF_W + 1;  // uncounted posts of an entry's last two tiles
 
   // Grid position, T-major
   typedef struct packed {

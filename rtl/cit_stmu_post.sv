@@ -31,9 +31,9 @@ module cit_stmu_post
     output logic    [NUM_JOB_TAGS-1:0] holds
 );
 
-  localparam int unsigned PENDING_DEPTH = 4;
+  localparam int unsigned PENDING_DEPTH = 32;
   localparam int unsigned QUEUE_DEPTH = 48;  // more than the Q and KV slots a core can hold
-  localparam int unsigned DONE_W = 4;
+  localparam int unsigned DONE_W = $clog2(2 * PENDING_DEPTH + 1);
   localparam int unsigned Q_INDEX_W = $clog2(NUM_Q_SLOTS);
   localparam int unsigned KV_INDEX_W = $clog2(NUM_KV_SLOTS);
   localparam int unsigned HELD_W = $clog2(PENDING_DEPTH + NUM_CORES * (QUEUE_DEPTH + 1) + 1);

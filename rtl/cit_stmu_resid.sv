@@ -42,11 +42,12 @@ module cit_stmu_resid
     output logic                          idle
 );
 
-  localparam int unsigned ENTRIES = NUM_KV_SLOTS;
+  localparam int unsigned ENTRIES = RESID_ENTRIES;
   localparam int unsigned LEAVES = 32;
   localparam int unsigned KEY_W = 1 + 2 * $bits(coord_t);
   localparam int unsigned TREE_STAGES = 4;
   localparam int unsigned KV_INDEX_W = $clog2(NUM_KV_SLOTS);
+  localparam int unsigned COUNT_MAX = (1 << REF_W) - 1;
 
   typedef enum logic [1:0] {
     ENTRY_FREE,
@@ -98,8 +99,11 @@ module cit_stmu_resid
   coord_t [ENTRIES-1:0] group_low_q;
   coord_t [ENTRIES-1:0] group_high_q;
   logic [ENTRIES-1:0][PENDING_W-1:0] pending_q;
+  logic [ENTRIES-1:0][REF_W-1:0] posted_q;
   slot_ref_t [ENTRIES-1:0] slot_q;
   job_tag_t [ENTRIES-1:0] entry_tag_q;
+
+  logic [ENTRIES-1:0] granted_q;  // slot_q holds the slot of the current tile
 
   assign lookup_slot = slot_q[lookup_entry];
 
@@ -147,17 +151,21 @@ module cit_stmu_resid
 
   // LOOKUP
   logic [ENTRIES-1:0] hit_vector;
+  logic [ENTRIES-1:0] room_vector;
   logic [ENTRIES-1:0] free_vector;
   logic [ENTRIES-1:0] free_pick;
   logic [ENTRY_W-1:0] hit_entry;
   logic [ENTRY_W-1:0] free_entry;
   logic hit;
+  logic hit_room;
   logic free_any;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       hit_vector[entry] = (state_q[entry] == ENTRY_RESIDENT) && (tile_q[entry] == item_q.tile) &&
           (entry_tag_q[entry] == item_q.fetch.tag);
+      room_vector[entry] = ({1'b0, posted_q[entry]} + (REF_W + 1)'(item_q.fetch.cores)) <=
+          (REF_W + 1)'(COUNT_MAX);
       free_vector[entry] = state_q[entry] == ENTRY_FREE;
     end
     free_pick  = free_vector & ~(free_vector - 1'b1);
@@ -168,6 +176,7 @@ module cit_stmu_resid
       free_entry = free_entry | (ENTRY_W'(entry) & {ENTRY_W{free_pick[entry]}});
     end
     hit = hit_vector != '0;
+    hit_room = (hit_vector & room_vector) != '0;
     free_any = free_vector != '0;
   end
 
@@ -280,6 +289,58 @@ module cit_stmu_resid
     end
   end
 
+  // RELEASE RECORDS
+  // The records must fit in the reserve. While a miss waits for its slot, the other entries and
+  // the records then hold at most NUM_KV_SLOTS - 1 slots, so one slot frees without waiting for
+  // a later fetch.
+  if ((RELEASE_RECORDS == 0) || (RELEASE_RECORDS > KV_RESERVE)) begin : g_records_fit
+    $error("release records must be between 1 and the KV reserve");
+  end
+
+  // An evicted slot waits here until the posts of its tile have been counted. Those posts were
+  // emitted before the tile that now holds the entry, so they are the first adds that name
+  // the entry, and each add goes to the open record of its entry before the entry itself.
+  typedef struct packed {
+    logic               valid;
+    job_tag_t           tag;
+    logic [ENTRY_W-1:0] entry;
+    slot_ref_t          slot;
+    logic [PENDING_W-1:0] count;
+  } release_record_t;
+
+  release_record_t [RELEASE_RECORDS-1:0] record_q;
+  logic [RELEASE_RECORDS-1:0] record_free;
+  logic [RELEASE_RECORDS-1:0] record_free_pick;
+  logic [RELEASE_RECORDS-1:0] record_done;
+  logic [RELEASE_RECORDS-1:0] record_done_pick;
+  logic [RELEASE_RECORDS-1:0] record_add;
+  logic [ENTRIES-1:0] record_open;
+  logic record_free_any;
+  logic record_release;
+  slot_ref_t record_release_slot;
+
+  always_comb begin
+    record_open = '0;
+    record_release_slot = '0;
+    for (int record = 0; record < RELEASE_RECORDS; record++) begin
+      record_free[record] = !record_q[record].valid;
+      record_done[record] = record_q[record].valid && (record_q[record].count == '0);
+      record_add[record] = add_valid && record_q[record].valid &&
+          (record_q[record].entry == add_entry) && (record_q[record].count != '0);
+      if (record_q[record].valid && (record_q[record].count != '0)) begin
+        record_open[record_q[record].entry] = 1'b1;
+      end
+    end
+    record_free_pick = record_free & ~(record_free - 1'b1);
+    record_done_pick = record_done & ~(record_done - 1'b1);
+    for (int record = 0; record < RELEASE_RECORDS; record++) begin
+      if (record_done_pick[record]) begin
+        record_release_slot = record_q[record].slot;
+      end
+    end
+    record_free_any = record_free != '0;
+  end
+
   // DECISION
   logic op_load_ready;
   logic out_load_ready;
@@ -293,14 +354,13 @@ module cit_stmu_resid
 
   assign op_load_ready = !op_valid || op_ready;
 
-  // The victim is chosen among all resident tiles and released once every
-  // post of it has been counted and read, so a tile that the cores still
-  // have to read is never given up and the choice stays the latest next use.
+  // The victim is chosen among all resident tiles. It needs a free release record, its own
+  // slot granted, and no older record still open on its entry.
   logic victim_ready;
 
   assign victim_ready = (state_q[victim_entry_q] == ENTRY_RESIDENT) &&
-      (pending_q[victim_entry_q] == '0) &&
-      gbuf_stmu_kv_idle[KV_INDEX_W'(slot_q[victim_entry_q].slot - slot_id_t'(FIRST_KV_SLOT))];
+      granted_q[victim_entry_q] && !record_open[victim_entry_q] && record_free_any &&
+      (entry_tag_q[victim_entry_q] == item_q.fetch.tag);
   assign out_load_ready = !out_valid || out_ready;
   assign is_kv = item_q.kind == VISIT_KV;
 
@@ -325,14 +385,14 @@ module cit_stmu_resid
         end
         VISIT_KV: begin
           if (hit) begin
-            emit = 1'b1;
-            item_done = 1'b1;
+            emit = hit_room;
+            item_done = hit_room;
           end else if (free_any) begin
             place = 1'b1;
             emit = 1'b1;
             item_done = 1'b1;
             visit_entry = free_entry;
-          end else if (settle_done && victim_eligible_q && victim_ready && op_load_ready) begin
+          end else if (settle_done && victim_eligible_q && victim_ready) begin
             place = 1'b1;
             evict = 1'b1;
             emit = 1'b1;
@@ -346,7 +406,8 @@ module cit_stmu_resid
         end
       endcase
     end
-    retire = !evict && op_load_ready && (retire_vector != '0);
+    record_release = op_load_ready && (record_done != '0);
+    retire = !record_release && op_load_ready && (retire_vector != '0);
   end
 
   // ENTRY UPDATE
@@ -400,6 +461,76 @@ module cit_stmu_resid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      record_q <= '0;
+    end else begin
+      for (int record = 0; record < RELEASE_RECORDS; record++) begin
+        if (record_add[record]) begin
+          record_q[record].count <= record_q[record].count - 1'b1;
+        end
+        if (record_release && record_done_pick[record]) begin
+          record_q[record].valid <= 1'b0;
+        end
+        if (record_q[record].valid && clear[record_q[record].tag]) begin
+          record_q[record].valid <= 1'b0;
+        end
+        if (evict && record_free_pick[record]) begin
+          record_q[record].valid <= 1'b1;
+          record_q[record].tag <= entry_tag_q[victim_entry_q];
+          record_q[record].entry <= victim_entry_q;
+          record_q[record].slot <= slot_q[victim_entry_q];
+          record_q[record].count <= pending_q[victim_entry_q] -
+              PENDING_W'(add_valid && (add_entry == victim_entry_q));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (place && (place_entry == ENTRY_W'(entry))) begin
+          granted_q[entry] <= 1'b0;
+        end else if (grant_write && (grant_entry == ENTRY_W'(entry))) begin
+          granted_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // POSTED COUNT
+  // Counts added to the entry's slot since it was last seen with no reader and nothing
+  // uncounted. It bounds the slot count from above, so a hit that fits under it cannot
+  // overflow the count.
+  logic [ENTRIES-1:0] entry_idle;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_idle[entry] = (pending_q[entry] == '0) &&
+          gbuf_stmu_kv_idle[KV_INDEX_W'(slot_q[entry].slot - slot_id_t'(FIRST_KV_SLOT))];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        logic [REF_W-1:0] base;
+        base = (entry_idle[entry] || (place && (place_entry == ENTRY_W'(entry)))) ? '0 :
+            posted_q[entry];
+        if (emit && is_kv && (visit_entry == ENTRY_W'(entry))) begin
+          posted_q[entry] <= base + REF_W'(item_q.fetch.cores);
+        end else if (entry_idle[entry]) begin
+          posted_q[entry] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       entry_tag_q <= '0;
     end else if (place) begin
       entry_tag_q[place_entry] <= item_q.fetch.tag;
@@ -421,12 +552,12 @@ module cit_stmu_resid
       op_evict <= 1'b0;
       op <= '0;
     end else if (op_load_ready) begin
-      op_valid <= evict || retire;
-      op_evict <= evict;
+      op_valid <= record_release || retire;
+      op_evict <= record_release;
       op.op <= SLOT_OP_RELEASE;
       op.count <= '0;
-      op.slot <= evict ? slot_q[victim_entry_q].slot : slot_q[retire_entry].slot;
-      op.gen <= evict ? slot_q[victim_entry_q].gen : slot_q[retire_entry].gen;
+      op.slot <= record_release ? record_release_slot.slot : slot_q[retire_entry].slot;
+      op.gen <= record_release ? record_release_slot.gen : slot_q[retire_entry].gen;
     end
   end
 
@@ -464,10 +595,15 @@ module cit_stmu_resid
         entry_holds[entry_tag_q[entry]] = 1'b1;
       end
     end
+    for (int record = 0; record < RELEASE_RECORDS; record++) begin
+      if (record_q[record].valid) begin
+        entry_holds[record_q[record].tag] = 1'b1;
+      end
+    end
   end
 
   always_comb begin
-    idle = !item_valid_q && !out_valid && !op_valid;
+    idle = !item_valid_q && !out_valid && !op_valid && (record_free == '1);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       idle = idle && (state_q[entry] == ENTRY_FREE);
     end

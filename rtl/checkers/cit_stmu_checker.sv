@@ -427,13 +427,66 @@ module cit_stmu_checker
     end
   end
 
-  // EVICTION
-  a_evict_idle :
+  // RELEASE AFTER THE LAST COUNT
+  // A released slot is freed by the global buffer once its count is zero, so no count may be
+  // added to it afterwards. An evicted KV slot is released while cores may still read it.
+  logic [NUM_SLOTS-1:0] released_q;
+  slot_gen_t released_gen_q[NUM_SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      if (stmu_gbuf_slot_valid && gbuf_stmu_slot_ready &&
+          (stmu_gbuf_slot_op.op == SLOT_OP_RELEASE)) begin
+        released_q[stmu_gbuf_slot_op.slot] <= 1'b1;
+        released_gen_q[stmu_gbuf_slot_op.slot] <= stmu_gbuf_slot_op.gen;
+      end
+      if (gbuf_stmu_grant_valid && stmu_gbuf_grant_ready) begin
+        released_q[gbuf_stmu_grant.slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_add_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stmu_gbuf_slot_valid && (stmu_gbuf_slot_op.op == SLOT_OP_ADD) |->
+      !(released_q[stmu_gbuf_slot_op.slot] &&
+        (released_gen_q[stmu_gbuf_slot_op.slot] == stmu_gbuf_slot_op.gen)))
+  else $error("count added to a slot after its release");
+
+  a_evict_kv :
   assert property (@(posedge clk) disable iff (!rst_n)
       resid_op_valid && resid_op_ready && resid_op_evict |->
-      (resid_op.slot >= slot_id_t'(FIRST_KV_SLOT)) &&
-      gbuf_stmu_kv_idle[5'(resid_op.slot - slot_id_t'(FIRST_KV_SLOT))])
-  else $error("evicted a KV slot that a core still has to read");
+      (resid_op.slot >= slot_id_t'(FIRST_KV_SLOT)))
+  else $error("evicted a slot outside the KV class");
+
+  // COUNT ROOM
+  // Counts added to a KV slot since it was last seen at zero bound the slot count, which must
+  // stay within REF_W bits.
+  localparam int COUNT_MAX = (1 << REF_W) - 1;
+  int added_q[NUM_KV_SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_KV_SLOTS; slot++) added_q[slot] <= 0;
+    end else begin
+      for (int slot = 0; slot < NUM_KV_SLOTS; slot++) begin
+        automatic int base = gbuf_stmu_kv_idle[slot] ? 0 : added_q[slot];
+        if (stmu_gbuf_slot_valid && gbuf_stmu_slot_ready &&
+            (stmu_gbuf_slot_op.op == SLOT_OP_ADD) &&
+            (int'(stmu_gbuf_slot_op.slot) == FIRST_KV_SLOT + slot)) begin
+          a_count_room :
+          assert (base + int'(stmu_gbuf_slot_op.count) <= COUNT_MAX)
+          else $error("slot count may overflow: %0d added since it was last zero",
+                      base + int'(stmu_gbuf_slot_op.count));
+          added_q[slot] <= base + int'(stmu_gbuf_slot_op.count);
+        end else begin
+          added_q[slot] <= base;
+        end
+      end
+    end
+  end
 
   // STAGING COUNT WITH ITS WORK
   a_work_with_count :
@@ -514,6 +567,28 @@ module cit_stmu_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_op_valid |-> !stmu_cmd_drained[drain_op_tag])
   else $error("tag reported drained with a release outstanding");
+
+  // RESERVE
+  // Residency holds at most RESID_ENTRIES KV slots of live windowed jobs. One more may be
+  // granted while the release of a reused entry still waits in the residency output register.
+  // Slots of a draining tag are left out, because the sweep frees their entries first.
+  int windowed_kv_held;
+
+  always_comb begin
+    windowed_kv_held = 0;
+    for (int slot = FIRST_KV_SLOT; slot < NUM_SLOTS; slot++) begin
+      if (owned_q[slot] && job_table[owner_tag_q[slot]].windowed &&
+          !cmd_unit_drain[owner_tag_q[slot]]) begin
+        windowed_kv_held++;
+      end
+    end
+  end
+
+  a_reserve_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      windowed_kv_held <= int'(cit_stmu_pkg::RESID_ENTRIES) + int'(cit_stmu_pkg::RELEASE_RECORDS) +
+      int'(resid_op_valid))
+  else $error("residency holds more KV slots than its entries");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -70,7 +70,12 @@ module cit_stmu_tb_top
     input  logic [NUM_CORES-1:0][SLOT_W-1:0] core_dec_slot,
     input  logic [NUM_CORES-1:0][ GEN_W-1:0] core_dec_gen,
     // Slot state
-    output logic [NUM_SLOTS-1:0]             slot_busy
+    output logic [NUM_SLOTS-1:0]             slot_busy,
+    // Stall cycles of the residency stage and of KV allocation
+    output logic [31:0]                      wait_victim_cycles,
+    output logic [31:0]                      wait_ungranted_cycles,
+    output logic [31:0]                      wait_room_cycles,
+    output logic [31:0]                      wait_alloc_cycles
 );
 
   job_t job;
@@ -206,6 +211,40 @@ module cit_stmu_tb_top
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_busy[slot] = u_slots.slot_held_q[slot] || (u_slots.slot_count_q[slot] != '0);
+    end
+  end
+
+  // STALL PROBES
+  logic wait_victim;
+  logic wait_ungranted;
+  logic wait_room;
+  logic wait_alloc;
+
+  assign wait_victim = u_stmu.g_window.u_resid.item_valid_q &&
+      (u_stmu.g_window.u_resid.item_q.kind == cit_stmu_pkg::VISIT_KV) &&
+      !u_stmu.g_window.u_resid.hit && !u_stmu.g_window.u_resid.free_any &&
+      u_stmu.g_window.u_resid.out_load_ready && !u_stmu.g_window.u_resid.item_done;
+  assign wait_ungranted = wait_victim && u_stmu.g_window.u_resid.settle_done &&
+      u_stmu.g_window.u_resid.victim_eligible_q &&
+      !u_stmu.g_window.u_resid.granted_q[u_stmu.g_window.u_resid.victim_entry_q];
+  assign wait_room = u_stmu.g_window.u_resid.item_valid_q &&
+      (u_stmu.g_window.u_resid.item_q.kind == cit_stmu_pkg::VISIT_KV) &&
+      u_stmu.g_window.u_resid.hit && !u_stmu.g_window.u_resid.hit_room &&
+      u_stmu.g_window.u_resid.out_load_ready;
+  assign wait_alloc = stmu_gbuf_alloc_valid && (stmu_gbuf_alloc_class == SLOT_KV) &&
+      !gbuf_stmu_alloc_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_victim_cycles <= '0;
+      wait_ungranted_cycles <= '0;
+      wait_room_cycles <= '0;
+      wait_alloc_cycles <= '0;
+    end else begin
+      wait_victim_cycles <= wait_victim_cycles + 32'(wait_victim);
+      wait_ungranted_cycles <= wait_ungranted_cycles + 32'(wait_ungranted);
+      wait_room_cycles <= wait_room_cycles + 32'(wait_room);
+      wait_alloc_cycles <= wait_alloc_cycles + 32'(wait_alloc);
     end
   end
 

@@ -591,6 +591,10 @@ int run(const Job& job, uint64_t seed, const Timing& timing) {
                 (unsigned long long)busy, (unsigned long long)(kCores * end_cycle),
                 end_cycle ? 100.0 * double(busy) / double(kCores * end_cycle) : 0.0);
   }
+  std::printf("  waits: victim %u (its slot not granted %u), count room %u, KV allocation %u "
+              "cycles\n",
+              top->wait_victim_cycles, top->wait_ungranted_cycles, top->wait_room_cycles,
+              top->wait_alloc_cycles);
   top->final();
   return errors;
 }
