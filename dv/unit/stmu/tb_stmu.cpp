@@ -665,6 +665,17 @@ int main(int argc, char** argv) {
     cases.push_back({"whole_grid_512", j});
   }
   {
+    Job j;  // whole-grid windows over 24 resident tiles, every post to four cores
+    j.heads = 2;
+    j.grid = {4, 16, 24};
+    j.tile_log2 = {0, 3, 3};
+    j.window = {8, 8, 8};
+    j.group_log2 = {2, 1, 0};
+    j.q_head_stride = 0x100000;
+    j.kv_head_stride = 0x100000;
+    cases.push_back({"whole_grid_resident", j});
+  }
+  {
     Job j;  // (64,1,1) tiles
     j.grid = {130, 3, 5};
     j.tile_log2 = {6, 0, 0};
