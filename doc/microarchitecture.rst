@@ -301,10 +301,11 @@ The first row is the RTL before this change, where a miss waited for the
 cores to read its victim. A reserve of 2 is the largest that keeps every
 case of the unit test inside 1.15. Without the release records, a miss
 waited for its victim's posts to be counted, and a reserve of 2 gave 87.63%
-on the target grid at the same bytes. The depth of the post stage queue made
-no difference in these runs between 4, 8, 16 and 32 entries, because the
-staging slots stop issue first. On the 4x32x32 grid at top level a queue of
-32 gave 90.05% against 89.41% with four, before the reserve, so we keep 32.
+on the target grid at the same bytes. The depth of the post stage queue
+makes little difference in the timed case (91.26% with four entries against
+91.38% with 32), because the staging slots stop issue first. On the 4x32x32
+grid at top level a queue of 32 gave 90.05% against 89.41% with four, before
+the reserve, so we keep 32.
 The timed case estimates above the top-level runs (75.87% against 73.48% on
 the target grid before this change), because its quantizer has a fixed
 service time and its cores never contend for the global buffer.

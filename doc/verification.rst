@@ -673,19 +673,39 @@ the fetch queue of the post stage as the limit and deepened it from four to
 32 issued fetches. That gave 90.05% on the 4x32x32 grid with the bytes at the
 minimum, but on the full pattern of ``window_244`` a resident tile was posted
 again for the next group before the cores had read its earlier posts, so the
-slot count (at most 7) overflowed and the output was wrong. The queue is back
-at four.
+slot count (at most 7) overflowed and the output was wrong. The residency
+stage now holds such a hit back until the slot count has room
+(Microarchitecture, Tile manager), and the queue is at 32. The tile
+manager's checker asserts that the counts added to a KV slot since it was
+last at zero never exceed 7 (``a_count_room``), which bounds the slot count
+whatever the cores do.
 
-A timed case of the tile manager's unit testbench (``tb_stmu.cpp``, case
-``timed_16x32x32``) models the quantizer, memory and cores by their service
-times and gives 76.5% on the target grid against 73.00% measured. In it the
-residency stage waits for a victim in about 90% of the cycles, with four
-queued fetches or 32: a group's union box (70 tiles for 1x4x2) is larger than
-the 31 KV slots, so next-use replacement mostly evicts a tile posted a few
-visits earlier, and the miss waits until every core has copied it. Keeping
-two slots out of residency (29 entries over 31 slots) removes the wait and
-gives 88.2% in the model at 1.045 times the byte minimum, inside the 1.15
-bound. It is not built (Microarchitecture, Lookahead).
+The timed case of the tile manager's unit testbench (``tb_stmu.cpp``) models
+the quantizer, memory and cores by their service times. ``timed_4x32x32``
+runs in ``make test-stmu``, and ``timed_16x32x32`` only when named
+(``+case=timed_16x32x32``). Each prints the utilization, the DRAM bytes over
+the optimal replay through all 30 KV slots, and the cycles in which the
+residency stage waits for a victim or for count room and issue waits for a
+KV slot. Before the reserve it gave 75.87% on the target grid against 73.48%
+measured at top level, and the residency stage waited for a victim in about
+90% of the cycles, until every core had copied it. With 28 entries over the
+30 KV slots and two release records (Microarchitecture, Lookahead):
+
+============ =========== ========== ===================== ==================
+grid         utilization byte ratio residency waits for   issue waits for a
+                                    a victim              KV slot
+============ =========== ========== ===================== ==================
+16x32x32     91.38%      1.0484     1,458,159 of          1,456,013 cycles
+                                    2,294,900 cycles
+4x32x32      97.08%      1.0404     70,154 of 270,024     102,626 cycles
+                                    cycles
+============ =========== ========== ===================== ==================
+
+The victim waits now follow the allocation waits. Every KV slot is held by
+an entry, a release record or a victim that the cores still read, and in
+1,214,151 of the 1,458,159 waiting cycles on the target grid the chosen
+victim is a tile just missed whose own slot is not yet granted. The
+top-level figure of this RTL is not yet measured.
 
 Error bound
 ~~~~~~~~~~~

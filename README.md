@@ -137,11 +137,13 @@ with its reason.
   when its tiles have landed ahead and 1,068.2 when they land just in time
   (`make test-kvq`), but in the job it takes 1,243.7 cycles per tile, where
   the cores' reads share its banks (design review finding X4). The main
-  limit is the tile manager's wait for a victim: a group's union box is
-  larger than the 30 KV slots, so a miss waits until every core has copied
-  the tile it replaces. Keeping two slots out of residency gave 88.2% at
-  1.045 times the byte minimum in the tile manager's timed unit model (with
-  31 slots), and is not built (Verification, Target 2).
+  limit of that run was the tile manager's wait for a victim: a group's
+  union box is larger than the 30 KV slots, so a miss waited until every
+  core had copied the tile it replaced. The tile manager now keeps two KV
+  slots out of residency and releases a victim once its posts are counted,
+  which gives 91.38% at 1.048 times the byte minimum in its timed unit model
+  (`make test-stmu`, case `timed_16x32x32`, 75.87% before). The top-level
+  run on this RTL is not yet made (Verification, Target 2).
 - `cit_kvq` misses timing, and the whole block is timed only in part. The
   first whole synthesis of `cit_kvq` (`make synth-part UNIT=cit_kvq`)
   misses by 830.4 ps at WC, from the read stage's mask register through 73
