@@ -289,6 +289,22 @@ module cit_stmu_resid
     end
   end
 
+  // COUNTED POSTS
+  // A counted post is taken off one cycle after its add, so the zero test never sees the add's
+  // slot idle from before the add, even with a register on the idle flag.
+  logic add_valid_q;
+  logic [ENTRY_W-1:0] add_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_valid_q <= 1'b0;
+      add_entry_q <= '0;
+    end else begin
+      add_valid_q <= add_valid;
+      add_entry_q <= add_entry;
+    end
+  end
+
   // RELEASE RECORDS
   // The records must fit in the reserve. While a miss waits for its slot, the other entries and
   // the records then hold at most NUM_KV_SLOTS - 1 slots, so one slot frees without waiting for
@@ -325,8 +341,8 @@ module cit_stmu_resid
     for (int record = 0; record < RELEASE_RECORDS; record++) begin
       record_free[record] = !record_q[record].valid;
       record_done[record] = record_q[record].valid && (record_q[record].count == '0);
-      record_add[record] = add_valid && record_q[record].valid &&
-          (record_q[record].entry == add_entry) && (record_q[record].count != '0);
+      record_add[record] = add_valid_q && record_q[record].valid &&
+          (record_q[record].entry == add_entry_q) && (record_q[record].count != '0);
       if (record_q[record].valid && (record_q[record].count != '0)) begin
         record_open[record_q[record].entry] = 1'b1;
       end
@@ -434,7 +450,7 @@ module cit_stmu_resid
         logic up;
         logic down;
         up   = emit && is_kv && (visit_entry == ENTRY_W'(entry));
-        down = add_valid && (add_entry == ENTRY_W'(entry));
+        down = add_valid_q && (add_entry_q == ENTRY_W'(entry));
         pending_q[entry] <= pending_q[entry] + PENDING_W'(up) - PENDING_W'(down);
         if (item_valid_q && (item_q.kind == VISIT_UNIT_END) &&
             (state_q[entry] == ENTRY_RESIDENT)) begin
@@ -479,7 +495,7 @@ module cit_stmu_resid
           record_q[record].entry <= victim_entry_q;
           record_q[record].slot <= slot_q[victim_entry_q];
           record_q[record].count <= pending_q[victim_entry_q] -
-              PENDING_W'(add_valid && (add_entry == victim_entry_q));
+              PENDING_W'(add_valid_q && (add_entry_q == victim_entry_q));
         end
       end
     end

@@ -461,6 +461,20 @@ module cit_stmu_checker
       (resid_op.slot >= slot_id_t'(FIRST_KV_SLOT)))
   else $error("evicted a slot outside the KV class");
 
+  // IDLE AFTER AN ADD
+  // The residency stage's zero test relies on the idle flag of a KV slot falling in the cycle
+  // after an add to it is taken. Decrements cannot undo the add in that cycle, because no core
+  // has seen its post yet.
+  for (genvar slot = 0; slot < NUM_KV_SLOTS; slot++) begin : g_idle_after_add
+    a_idle_after_add :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stmu_gbuf_slot_valid && gbuf_stmu_slot_ready && (stmu_gbuf_slot_op.op == SLOT_OP_ADD) &&
+        (stmu_gbuf_slot_op.count != '0) &&
+        (stmu_gbuf_slot_op.slot == slot_id_t'(FIRST_KV_SLOT + slot)) |=>
+        !gbuf_stmu_kv_idle[slot])
+    else $error("KV slot idle in the cycle after an add");
+  end
+
   // COUNT ROOM
   // Counts added to a KV slot since it was last seen at zero bound the slot count, which must
   // stay within REF_W bits.

@@ -6,12 +6,15 @@ STMU_SOURCES  := rtl/cit_pkg.sv rtl/cit_stmu_pkg.sv rtl/cit_fifo.sv rtl/cit_gbuf
                  rtl/checkers/cit_hs_checker.sv rtl/checkers/cit_fifo_checker.sv \
                  rtl/checkers/cit_stmu_checker.sv $(STMU_UNIT_DIR)/cit_stmu_tb_top.sv
 STMU_SEEDS    ?= 1 2
+# One case by name, for example timed_16x32x32, which runs only when named
+STMU_CASE     ?=
 
 .PHONY: test-stmu
 
 test-stmu: $(STMU_BUILD)/Vcit_stmu_tb_top
 	@set -e; for seed in $(STMU_SEEDS); do \
-	  $(STMU_BUILD)/Vcit_stmu_tb_top +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed; \
+	  $(STMU_BUILD)/Vcit_stmu_tb_top +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    $(if $(STMU_CASE),+case=$(STMU_CASE)); \
 	done
 
 $(STMU_BUILD)/Vcit_stmu_tb_top: $(STMU_SOURCES) $(STMU_UNIT_DIR)/tb_stmu.cpp $(STMU_UNIT_DIR)/unit.mk
