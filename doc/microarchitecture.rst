@@ -170,16 +170,21 @@ its fetches.
   released slot. Every post of a released slot was counted before its
   release and sits in a core queue or at a core ahead of the waiting fetch,
   so the wait always ends.
-* The posted count of an entry is the sum of the counts added by its posts
-  since its slot was last seen with a count of zero (``gbuf_stmu_kv_idle``)
-  and no post of the entry uncounted. It is never below the slot count. A hit
-  goes on only while the posted count plus the number of cores it serves is
-  at most 7, the largest count a slot holds (``REF_W`` = 3), and waits
-  otherwise. A miss starts the posted count at the number of cores it serves.
-  The slot count therefore cannot overflow, whatever the depth of the queues
-  between the residency stage and the cores. The wait matters only when a
-  tile comes back for a later group before the cores have read its earlier
-  posts (see Lookahead). A waiting hit holds the visits behind it.
+* Each entry keeps a posted count. It is raised by the number of cores a
+  visit serves when the visit leaves the residency stage (a miss starts it
+  at that number), and it is cleared only when the entry has no uncounted
+  post and its slot shows a count of zero (``gbuf_stmu_kv_idle``). A post
+  stays uncounted until the cycle after the slot port takes its add. The
+  global buffer lowers the idle flag in that cycle already, so the clear
+  never acts on an idle flag from before the add, and one register on the
+  flag would still be safe. The posted count is therefore never below the
+  slot count. A hit goes on only while the posted count plus the number of
+  cores it serves is at most 7, the largest value of the ``REF_W``-bit slot
+  count (``REF_W`` = 3), and waits otherwise. The slot count therefore
+  cannot overflow, whatever the depth of the queues between the residency
+  stage and the cores. The wait matters only when a tile comes back for a
+  later group before the cores have read its earlier posts (see Lookahead).
+  A waiting hit holds the visits behind it.
 * The zero test reads the slot recorded in the entry, which issue writes
   when the fetch of a miss is granted. Until then the entry has an uncounted
   post, so the test never reads the slot of the entry's previous tile. Issue
@@ -276,15 +281,15 @@ an earlier dense fetch, so it frees without waiting for any later fetch. With mo
 reserve, every slot could be held by entries and records whose posts are
 queued behind the waiting miss.
 
-We chose the reserve with the timed case of the tile manager's unit
-testbench (``make test-stmu``, cases ``timed_16x32x32`` and
-``timed_4x32x32``). There the quantizer takes 675 cycles per K or V item,
+We chose the reserve with the timed cases of the tile manager's unit
+testbench. ``make test-stmu`` runs ``timed_4x32x32`` with the other cases,
+and ``timed_16x32x32`` runs with ``STMU_CASE=timed_16x32x32``. There the
+quantizer takes 675 cycles per K or V item,
 memory 200 cycles plus one beat per cycle, and each core 1,024 cycles per
 query half served, with two local K and V buffers. The byte ratio is the
 DRAM read bytes over the optimal replay through all 30 KV slots, which is
-the model's minimum. The unit test fails above 1.15 on any of its cases,
-and the ``long_t_tiles`` case, whose union boxes are long rows of tiles,
-reaches that bound first. Two release records were used, or one with a
+the model's minimum. Every case fails above 1.15, and the ``long_t_tiles``
+case, whose union boxes are long rows of tiles, reaches that bound first. Two release records were used, or one with a
 reserve of one.
 
 ======= ======= ================== ================== ==================
@@ -303,7 +308,8 @@ case of the unit test inside 1.15. Without the release records, a miss
 waited for its victim's posts to be counted, and a reserve of 2 gave 87.63%
 on the target grid at the same bytes. The depth of the post stage queue
 makes little difference in the timed case (91.26% with four entries against
-91.38% with 32), because the staging slots stop issue first. On the 4x32x32
+91.38% with 32), because issue waits for a KV slot in most cycles
+(Verification, Target 2) and a deeper queue has nothing more to hold. On the 4x32x32
 grid at top level a queue of 32 gave 90.05% against 89.41% with four, before
 the reserve, so we keep 32.
 The timed case estimates above the top-level runs (75.87% against 73.48% on

@@ -678,12 +678,15 @@ stage now holds such a hit back until the slot count has room
 (Microarchitecture, Tile manager), and the queue is at 32. The tile
 manager's checker asserts that the counts added to a KV slot since it was
 last at zero never exceed 7 (``a_count_room``), which bounds the slot count
-whatever the cores do.
+whatever the cores do. It also asserts that the idle flag of a KV slot is
+low in the cycle after an add (``a_idle_after_add``), which the residency
+stage's zero test relies on.
 
-The timed case of the tile manager's unit testbench (``tb_stmu.cpp``) models
+The timed cases of the tile manager's unit testbench (``tb_stmu.cpp``) model
 the quantizer, memory and cores by their service times. ``timed_4x32x32``
 runs in ``make test-stmu``, and ``timed_16x32x32`` only when named
-(``+case=timed_16x32x32``). Each prints the utilization, the DRAM bytes over
+(``make test-stmu STMU_CASE=timed_16x32x32``). Like every case, each fails
+above 1.15 times the byte minimum, and each prints the utilization, the DRAM bytes over
 the optimal replay through all 30 KV slots, and the cycles in which the
 residency stage waits for a victim or for count room and issue waits for a
 KV slot. Before the reserve it gave 75.87% on the target grid against 73.48%
@@ -695,15 +698,15 @@ measured at top level, and the residency stage waited for a victim in about
 grid         utilization byte ratio residency waits for   issue waits for a
                                     a victim              KV slot
 ============ =========== ========== ===================== ==================
-16x32x32     91.38%      1.0484     1,458,159 of          1,456,013 cycles
+16x32x32     91.38%      1.0484     1,458,245 of          1,455,817 cycles
                                     2,294,900 cycles
-4x32x32      97.08%      1.0404     70,154 of 270,024     102,626 cycles
+4x32x32      97.08%      1.0404     70,158 of 270,024     102,621 cycles
                                     cycles
 ============ =========== ========== ===================== ==================
 
 The victim waits now follow the allocation waits. Every KV slot is held by
 an entry, a release record or a victim that the cores still read, and in
-1,214,151 of the 1,458,159 waiting cycles on the target grid the chosen
+1,214,014 of the 1,458,245 waiting cycles on the target grid the chosen
 victim is a tile just missed whose own slot is not yet granted. The
 top-level figure of this RTL is not yet measured.
 

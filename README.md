@@ -142,7 +142,7 @@ with its reason.
   core had copied the tile it replaced. The tile manager now keeps two KV
   slots out of residency and releases a victim once its posts are counted,
   which gives 91.38% at 1.048 times the byte minimum in its timed unit model
-  (`make test-stmu`, case `timed_16x32x32`, 75.87% before). The top-level
+  (`make test-stmu STMU_CASE=timed_16x32x32`, 75.87% before). The top-level
   run on this RTL is not yet made (Verification, Target 2).
 - `cit_kvq` misses timing, and the whole block is timed only in part. The
   first whole synthesis of `cit_kvq` (`make synth-part UNIT=cit_kvq`)
