@@ -276,21 +276,21 @@ at 3 and the queues can be made as deep as they pay.
 
 The release records must not outnumber the reserve. While a miss waits for
 its slot, the other entries and the records then hold at most 29 of the 30
-KV slots. The remaining slot is free, released and being read, or held by
-an earlier dense fetch, so it frees without waiting for any later fetch. With more records than the
-reserve, every slot could be held by entries and records whose posts are
-queued behind the waiting miss.
+KV slots. The remaining slot is free, released and being read, or held by an
+earlier dense fetch, so it frees without waiting for any later fetch. With
+more records than the reserve, every slot could be held by entries and
+records whose posts are queued behind the waiting miss.
 
 We chose the reserve with the timed cases of the tile manager's unit
 testbench. ``make test-stmu`` runs ``timed_4x32x32`` with the other cases,
 and ``timed_16x32x32`` runs with ``STMU_CASE=timed_16x32x32``. There the
-quantizer takes 675 cycles per K or V item,
-memory 200 cycles plus one beat per cycle, and each core 1,024 cycles per
-query half served, with two local K and V buffers. The byte ratio is the
-DRAM read bytes over the optimal replay through all 30 KV slots, which is
-the model's minimum. Every case fails above 1.15, and the ``long_t_tiles``
-case, whose union boxes are long rows of tiles, reaches that bound first. Two release records were used, or one with a
-reserve of one.
+quantizer takes 675 cycles per K or V item, memory 200 cycles plus one beat
+per cycle, and each core 1,024 cycles per query half served, with two local
+K and V buffers. The byte ratio is the DRAM read bytes over the optimal
+replay through all 30 KV slots, which is the model's minimum. Every case
+fails above 1.15, and the ``long_t_tiles`` case, whose union boxes are long
+rows of tiles, reaches that bound first. Two release records were used, or
+one with a reserve of one.
 
 ======= ======= ================== ================== ==================
 reserve entries 16x32x32 (ratio)   4x32x32 (ratio)    ``long_t_tiles``
@@ -309,12 +309,12 @@ waited for its victim's posts to be counted, and a reserve of 2 gave 87.63%
 on the target grid at the same bytes. The depth of the post stage queue
 makes little difference in the timed case (91.26% with four entries against
 91.38% with 32), because issue waits for a KV slot in most cycles
-(Verification, Target 2) and a deeper queue has nothing more to hold. On the 4x32x32
-grid at top level a queue of 32 gave 90.05% against 89.41% with four, before
-the reserve, so we keep 32.
-The timed case estimates above the top-level runs (75.87% against 73.48% on
-the target grid before this change), because its quantizer has a fixed
-service time and its cores never contend for the global buffer.
+(Verification, Target 2) and a deeper queue has nothing more to hold. On the
+4x32x32 grid at top level a queue of 32 gave 90.05% against 89.41% with
+four, before the reserve, so we keep 32. The timed case estimates above the
+top-level runs (75.87% against 73.48% on the target grid before this
+change), because its quantizer has a fixed service time and its cores never
+contend for the global buffer.
 
 Quantizer
 ---------
