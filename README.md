@@ -147,12 +147,14 @@ with its reason.
   now has a guaranteed share of the banks (Microarchitecture, Global buffer),
   and its unit test with the global buffer and four cores copying KV slots
   gives 1,016.1 cycles per tile that landed ahead (1,271.1 with the old
-  arbitration); the job was not run again. The main
-  limit is the tile manager's wait for a victim: a group's union box is
-  larger than the 30 KV slots, so a miss waits until every core has copied
-  the tile it replaces. Keeping two slots out of residency gave 88.2% at
-  1.045 times the byte minimum in the tile manager's timed unit model (with
-  31 slots), and is not built (Verification, Target 2).
+  arbitration). The main limit of that run was the tile manager's wait for a
+  victim: a group's union box is larger than the 30 KV slots, so a miss
+  waited until every core had copied the tile it replaced. The tile manager
+  now keeps two KV slots out of residency and releases a victim once its
+  posts are counted, which gives 91.38% at 1.048 times the byte minimum in
+  its timed unit model (`make test-stmu STMU_CASE=timed_16x32x32`, 75.87%
+  before). The top-level run on this RTL is not yet made (Verification,
+  Target 2).
 - The whole block is timed only in part. `make synth UNIT=cit_top` links
   the unit netlists and times them in OpenSTA with a timing model per core,
   because the 10.3-million-cell block would need about 50 GB. With
