@@ -57,17 +57,18 @@ module cit_rfu
   assign pv_beat     = fmcu_rfu_result_valid && (side.op == OP_PV);
 
   // SCORE BUFFERS
-  logic        [             1:0]             full;
-  mac_side_t                                  prep_side;
-  entry_word_t                                prep_tile_max;
-  logic        [   TILE_KEYS-1:0]             prep_key_valid;
-  logic        [NUM_ELEMENTS-1:0][WORD_W-1:0] chunk_scores;
-  logic                                       run_finish;
-  logic                                       run_buf_q;
-  logic                                       prep_buf_q;
-  mac_side_t   [             1:0]             buffer_side;
-  logic                                       chunk_read;
-  logic        [     CHUNK_W-1:0]             chunk_q;
+  logic        [          1:0] full;
+  mac_side_t                   prep_side;
+  entry_word_t                 prep_tile_max;
+  logic        [TILE_KEYS-1:0] prep_key_valid;
+  entry_word_t                 chunk_scores;  // keys of the chunk, one entry
+  logic                        run_finish;
+  logic                        run_buf_q;
+  logic                        prep_buf_q;
+  mac_side_t   [          1:0] buffer_side;
+  logic                        chunk_read;
+  logic        [  CHUNK_W-1:0] chunk_q;
+  logic        [  ENTRY_W-1:0] chunk_entry;
 
   cit_rfu_scores u_scores (
       .clk(clk),
@@ -79,6 +80,7 @@ module cit_rfu
       .run_release(run_finish),
       .chunk_read(chunk_read),
       .chunk_index(chunk_q),
+      .chunk_entry(chunk_entry),
       .full(full),
       .view_buf(prep_buf_q),
       .view_side(prep_side),
@@ -191,6 +193,7 @@ module cit_rfu
   // arriving now, which takes the elements in the next cycle.
   assign chunk_issue = run_active_q && chunk_pending_q && !pv_beat;
   assign chunk_read = chunk_issue;
+  assign chunk_entry = {row_q, half_q};
   assign chunk_last = (chunk_q == CHUNK_W'(CHUNKS - 1)) && (row_q == 3'(NUM_DPUS - 1)) &&
       (half_q || !run_halves[1]);
 
@@ -455,7 +458,7 @@ module cit_rfu
         element_skip[lane] = element_c[lane] == FP32_ONE;
         element_force_zero[lane] = 1'b0;
       end else begin
-        element_a[lane] = chunk_scores[lane][32*chunk_entry_s1+:32];
+        element_a[lane] = chunk_scores[lane];
         element_b[lane] = chunk_m_new_s1;
         element_c[lane] = slot_side_q[chunk_s1.slot].exp_alpha;
         element_e[lane] = FP32_EXP_BETA;

@@ -12,6 +12,11 @@ module cit_rfu_checker
     input mac_side_t                        side,
     input logic                             fill_buf_q,
     input logic      [           1:0]       full_q,
+    input logic                             score_read,
+    input logic                             score_read_buf,
+    input logic                             score_lower_write,
+    input logic                             score_upper_write,
+    input logic                             score_write_buf,
     input logic                             rfu_sas_score_credit,
     input logic                             m_write,
     input logic      [NUM_DPUS*2-1:0][31:0] m_wdata,
@@ -155,6 +160,37 @@ module cit_rfu_checker
   assert property (@(posedge clk) disable iff (!rst_n) rfu_sas_score_credit |-> credits_out_q != '0)
   else $error("score credit returned for a buffer that was not filled");
 
+  // Score RAM words pair an even key with the odd key after it.
+  logic       even_key_held_q;
+  logic [5:0] even_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      even_key_held_q <= 1'b0;
+      even_key_q      <= '0;
+    end else if (qk_beat) begin
+      even_key_held_q <= !side.index[0];
+      even_key_q      <= side.index;
+    end
+  end
+
+  a_key_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qk_beat |-> (side.index[0] == even_key_held_q) &&
+                (!side.index[0] || (side.index == even_key_q + 6'd1)))
+  else $error("QK keys do not arrive as even and odd pairs");
+
+  a_score_write_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(score_lower_write && score_upper_write))
+  else $error("two score RAM writes in one cycle");
+
+  // The RAM read of a word being written is undefined, so a read never meets a write of its
+  // own buffer.
+  a_score_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    score_read && (score_lower_write || score_upper_write) |-> score_read_buf != score_write_buf)
+  else $error("score RAM read of the buffer being written");
+
   a_active_half :
   assert property (@(posedge clk) disable iff (!rst_n) qk_beat |-> side.half_valid != '0)
   else $error("QK row group with no active head half");
@@ -233,6 +269,11 @@ bind cit_rfu cit_rfu_checker u_cit_rfu_checker (
     .side(side),
     .fill_buf_q(u_scores.fill_buf_q),
     .full_q(full),
+    .score_read(chunk_read),
+    .score_read_buf(run_buf_q),
+    .score_lower_write(u_scores.lower_write),
+    .score_upper_write(u_scores.upper_write_q),
+    .score_write_buf(u_scores.write_buf),
     .rfu_sas_score_credit(rfu_sas_score_credit),
     .m_write(m_write),
     .m_wdata(m_wdata),
