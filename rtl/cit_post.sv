@@ -38,6 +38,8 @@ module cit_post
   localparam int unsigned HALF_RG_W = RG_W - 1;  // row group inside a query half
   localparam int unsigned HALF_ROW_W = HALF_RG_W + ROW_W;  // row inside a query half
   localparam int unsigned QUARTER_W = 2;  // 16-lane quarter of a 64-lane half
+  localparam int unsigned NUM_BANKS = VALUES / 2;  // one bank word holds a lane pair
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned BANK_ADDR_W = BUF_W + VALUE_W + QUARTER_W;
   localparam int unsigned BANK_DEPTH = 1 << BANK_ADDR_W;
   localparam int unsigned BLOCK_QUEUE_DEPTH = 4;
@@ -103,21 +105,13 @@ module cit_post
   logic fill_half;
   logic fill_half_end;  // last row group of a query half
   logic [BUF_W-1:0] fill_buffer;
-  logic [VALUE_W-1:0] fill_rotate;
   value_beat_t fill_values;
-  value_beat_t bank_wdata;
 
   assign fill_first = rfu_post_o_valid && (rfu_post_o.lane == '0);
   assign fill_last = rfu_post_o_valid && rfu_post_o.last_beat;
   assign fill_half = rfu_post_o.row_group[RG_W-1];
   assign fill_half_end = fill_last && (rfu_post_o.row_group[HALF_RG_W-1:0] == '1);
   assign fill_values = rfu_post_o.o;
-
-  // Value (row, half) of lane a goes to bank (2 * row + half + a) mod 16, so that a final beat
-  // and an output beat each touch every bank exactly once.
-  assign fill_rotate = rfu_post_o.lane[VALUE_W-1:0];
-  assign bank_wdata = (fill_values << (32 * fill_rotate)) |
-      (fill_values >> (32 * (VALUES - 32'(fill_rotate))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,25 +223,83 @@ module cit_post
   );
 
   // ROW-GROUP BUFFERS
-  logic                          drain_read;
-  logic        [BANK_ADDR_W-1:0] drain_raddr;
-  value_beat_t                   bank_rdata;
+  // A bank word holds value (row, half) of an even lane and the odd lane after it. Slot
+  // s = 2 * row + half of lane pair p in a quarter sits in bank (s + p) mod 8, so the write of
+  // slots 0..7 of a lane pair, that of slots 8..15 and an output beat's read each touch every
+  // bank once. The even lane waits in a register for its pair, and slots 8..15 are written in
+  // the cycle after the odd lane. Rows 4..7 are drained last, so no read meets that write.
+  typedef logic [1:0][31:0] pair_word_t;  // [odd lane][even lane]
 
-  for (genvar bank = 0; bank < VALUES; bank++) begin : g_bank
-    logic [VALUE_W-1:0] slot;  // 2 * row + half held by this bank for this beat
+  value_beat_t                         even_values_q;
+  logic                                lower_write;
+  logic                                upper_write_q;
+  logic        [  NUM_BANKS-1:0][31:0] upper_odd_q;
+  logic        [      BUF_W-1:0]       upper_buffer_q;
+  logic        [  QUARTER_W-1:0]       upper_quarter_q;
+  logic        [     BANK_W-1:0]       upper_pair_q;
+  logic        [      BUF_W-1:0]       write_buffer;
+  logic        [  QUARTER_W-1:0]       write_quarter;
+  logic        [     BANK_W-1:0]       write_pair;
+  pair_word_t  [  NUM_BANKS-1:0]       write_words;
+  pair_word_t  [  NUM_BANKS-1:0]       bank_wdata;
+  pair_word_t  [  NUM_BANKS-1:0]       bank_rdata;
+  logic                                drain_read;
+  logic        [BANK_ADDR_W-1:0]       drain_raddr;
 
-    assign slot = VALUE_W'(bank) - fill_rotate;
+  assign lower_write = rfu_post_o_valid && rfu_post_o.lane[0];
+
+  always_ff @(posedge clk) begin
+    if (rfu_post_o_valid && !rfu_post_o.lane[0]) begin
+      even_values_q <= fill_values;
+    end
+    if (lower_write) begin
+      upper_odd_q     <= fill_values[VALUES-1:NUM_BANKS];
+      upper_buffer_q  <= fill_buffer;
+      upper_quarter_q <= rfu_post_o.lane[5:4];
+      upper_pair_q    <= rfu_post_o.lane[3:1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper_write_q <= 1'b0;
+    end else begin
+      upper_write_q <= lower_write;
+    end
+  end
+
+  assign write_buffer  = upper_write_q ? upper_buffer_q : fill_buffer;
+  assign write_quarter = upper_write_q ? upper_quarter_q : rfu_post_o.lane[5:4];
+  assign write_pair    = upper_write_q ? upper_pair_q : rfu_post_o.lane[3:1];
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_BANKS; slot++) begin
+      if (upper_write_q) begin
+        write_words[slot] = {upper_odd_q[slot], even_values_q[NUM_BANKS+slot]};
+      end else begin
+        write_words[slot] = {fill_values[slot], even_values_q[slot]};
+      end
+    end
+  end
+
+  assign bank_wdata = (write_words << (64 * write_pair)) |
+      (write_words >> (64 * (NUM_BANKS - 32'(write_pair))));
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [BANK_W-1:0] write_slot;  // slot inside the written half
+
+    assign write_slot = BANK_W'(bank) - write_pair;
 
     cit_ram_1r1w #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH(32)
+        .WIDTH($bits(pair_word_t))
     ) u_ram (
         .clk  (clk),
         .re   (drain_read),
         .raddr(drain_raddr),
         .rdata(bank_rdata[bank]),
-        .we   (rfu_post_o_valid),
-        .waddr({fill_buffer, slot, rfu_post_o.lane[5:4]}),
+        .we   (lower_write || upper_write_q),
+        .waddr({write_buffer, upper_write_q, write_slot, write_quarter}),
         .wdata(bank_wdata[bank])
     );
   end
@@ -533,11 +585,11 @@ module cit_post
   end
 
   // Stage 1: undo the bank rotation and pick recip(l); d = 128 rows take half 0's sum.
-  logic        [VALUE_W-1:0] read_rotate_s1;
-  value_beat_t               values_s1;
+  logic        [BANK_W-1:0] read_rotate_s1;
+  value_beat_t              values_s1;
 
-  assign read_rotate_s1 = {header_pipe[1].row, header_pipe[1].beat[2]};
-  assign values_s1 = value_beat_t'({bank_rdata, bank_rdata} >> (32 * read_rotate_s1));
+  assign read_rotate_s1 = {header_pipe[1].row[1:0], header_pipe[1].beat[2]};
+  assign values_s1 = value_beat_t'({bank_rdata, bank_rdata} >> (64 * read_rotate_s1));
   assign norm_recip_buffer = header_pipe[1].buffer;
   assign norm_recip_slot = {header_pipe[1].row, header_pipe[1].beat[2] && !header_pipe[1].head_dim_128};
 

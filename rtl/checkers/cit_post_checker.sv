@@ -49,7 +49,13 @@ module cit_post_checker
     input logic         out_push_int8,
     input logic         out_push_head_dim_128,
     input logic [3:0]   out_push_beats,
-    input logic         out_push_last
+    input logic         out_push_last,
+    input logic         bank_read,
+    input logic [6:0]   bank_raddr,
+    input logic         bank_lower_write,
+    input logic         bank_upper_write,
+    input logic         bank_write_buffer,
+    input logic [1:0]   bank_write_quarter
 );
 
   localparam int unsigned FREE_W = $clog2(POST_RG_BUFS + 1) + 1;
@@ -94,6 +100,19 @@ module cit_post_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rfu_post_o_valid |-> rfu_post_o.last_beat == (rfu_post_o.lane == 6'd63))
   else $error("last_beat not on lane 63");
+
+  // ROW-GROUP BUFFER PORTS
+  // A write covers one half of the slots of one quarter in every bank, and the RAM read of a
+  // word being written is undefined.
+  a_bank_write_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_lower_write && bank_upper_write))
+  else $error("two row-group buffer writes in one cycle");
+
+  a_bank_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_read && (bank_lower_write || bank_upper_write) |->
+      bank_raddr != {bank_write_buffer, bank_upper_write, bank_raddr[4:2], bank_write_quarter})
+  else $error("row-group buffer read of the word being written");
 
   // QUERY HALVES
   a_group_has_block :
@@ -329,5 +348,11 @@ bind cit_post cit_post_checker u_post_checker (
     .out_push_int8        (header_pipe[NORM_STAGES].int8_out),
     .out_push_head_dim_128(header_pipe[NORM_STAGES].head_dim_128),
     .out_push_beats       (header_pipe[NORM_STAGES].beats),
-    .out_push_last        (header_pipe[NORM_STAGES].last)
+    .out_push_last        (header_pipe[NORM_STAGES].last),
+    .bank_read            (drain_read),
+    .bank_raddr           (drain_raddr),
+    .bank_lower_write     (lower_write),
+    .bank_upper_write     (upper_write_q),
+    .bank_write_buffer    (write_buffer),
+    .bank_write_quarter   (write_quarter)
 );
