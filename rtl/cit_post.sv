@@ -334,11 +334,15 @@ module cit_post
   // Group scales of a buffer are worked out row by row once its fill ends; a row drains once
   // its scales are written.
   logic [POST_RG_BUFS-1:0][3:0] scale_rows_done;
+  logic inverse_read;
+  logic [BUF_W-1:0] inverse_buffer;
+  logic [ROW_W-1:0] inverse_row;
+  logic [1:0] inverse_chunk;
   fp32_t mul_inverse;
   gbuf_word_t mul_scale_beat;
   logic [BUF_W-1:0] mul_buffer;
   logic [ROW_W-1:0] mul_row;
-  logic [1:0] mul_chunk;
+  logic mul_head;
   logic mul_head_dim_128;
   group_e mul_group;
 
@@ -359,12 +363,16 @@ module cit_post
         .pass_recip_slot  (scale_recip_slot),
         .pass_recip       (scale_recip),
         .rows_done        (scale_rows_done),
+        .inverse_read     (inverse_read),
+        .inverse_buffer   (inverse_buffer),
+        .inverse_row      (inverse_row),
+        .inverse_chunk    (inverse_chunk),
+        .read_inverse     (mul_inverse),
         .read_buffer      (mul_buffer),
         .read_row         (mul_row),
-        .read_chunk       (mul_chunk),
+        .read_head        (mul_head),
         .read_head_dim_128(mul_head_dim_128),
         .read_group       (mul_group),
-        .read_inverse     (mul_inverse),
         .read_scale_beat  (mul_scale_beat)
     );
   end else begin : g_no_scale
@@ -377,8 +385,8 @@ module cit_post
     // Without INT8 output the read indices have no reader.
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_read;
-    assign unused_read = ^{mul_buffer, mul_row, mul_chunk, mul_head_dim_128, mul_group,
-                           scale_recip};
+    assign unused_read = ^{mul_buffer, mul_row, mul_head, mul_head_dim_128, mul_group,
+                           scale_recip, inverse_read, inverse_buffer, inverse_row, inverse_chunk};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -618,16 +626,23 @@ module cit_post
   end
 
   // Scaled values: BF16 data, or the scale beat, and the group inverse for INT8 codes. The scale
-  // tables of a buffer stay put for a full row group after its credit returns.
+  // tables of a buffer stay put for a full row group after its credit returns. The inverse RAM
+  // is read by the code beats only, a stage ahead.
   gbuf_word_t mul_data;
   logic       mul_scale;
   logic       mul_int8_out;
+
+  assign inverse_read = norm_valid[MUL_STAGE-1] && header_pipe[MUL_STAGE-1].int8_out &&
+      !header_pipe[MUL_STAGE-1].scale;
+  assign inverse_buffer = header_pipe[MUL_STAGE-1].buffer;
+  assign inverse_row = header_pipe[MUL_STAGE-1].row;
+  assign inverse_chunk = header_pipe[MUL_STAGE-1].beat[2:1];
 
   assign mul_scale        = header_pipe[MUL_STAGE].scale;
   assign mul_int8_out     = header_pipe[MUL_STAGE].int8_out;
   assign mul_buffer       = header_pipe[MUL_STAGE].buffer;
   assign mul_row          = header_pipe[MUL_STAGE].row;
-  assign mul_chunk        = header_pipe[MUL_STAGE].beat[2:1];
+  assign mul_head         = header_pipe[MUL_STAGE].beat[2];
   assign mul_head_dim_128 = header_pipe[MUL_STAGE].head_dim_128;
   assign mul_group        = header_pipe[MUL_STAGE].group;
 

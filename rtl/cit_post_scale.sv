@@ -28,13 +28,19 @@ module cit_post_scale
     // Rows of each buffer whose scales are written
     output logic [POST_RG_BUFS-1:0][3:0] rows_done,
 
+    // Inverse of a code beat's group scale, read a cycle ahead of the output stage
+    input  logic                   inverse_read,
+    input  logic       [BUF_W-1:0] inverse_buffer,
+    input  logic       [      2:0] inverse_row,
+    input  logic       [      1:0] inverse_chunk,
+    output fp32_t                  read_inverse,
+
     // Output stage reads
     input  logic       [BUF_W-1:0] read_buffer,
     input  logic       [      2:0] read_row,
-    input  logic       [      1:0] read_chunk,         // 32-lane chunk; its upper bit is the head at d = 64
+    input  logic                   read_head,          // upper 64 lanes, the head at d = 64
     input  logic                   read_head_dim_128,
     input  group_e                 read_group,
-    output fp32_t                  read_inverse,
     output gbuf_word_t             read_scale_beat
 );
 
@@ -258,17 +264,33 @@ module cit_post_scale
   assign done_side  = recip_side_pipe[RECIP_LATENCY-1];
 
   // SCALE TABLES
+  // The inverse table is 2,048 bits, under the wrapper's limit, and is put on a macro all the
+  // same, because one fakeregfile_64x64 is smaller than its flops and 64-to-1 multiplexer.
   bf16_t scale_table_q[POST_RG_BUFS][NUM_DPUS][CHUNKS];
-  fp32_t inverse_table_q[POST_RG_BUFS][NUM_DPUS][CHUNKS];
+  fp32_t done_inverse;
 
   always_ff @(posedge clk) begin
     if (done_valid) begin
       scale_table_q[done_side.meta.buffer][done_side.meta.row][done_side.meta.chunk] <=
           done_side.scale;
-      inverse_table_q[done_side.meta.buffer][done_side.meta.row][done_side.meta.chunk] <=
-          (done_side.scale[14:0] == '0) ? FP32_ZERO : recip_result;
     end
   end
+
+  assign done_inverse = (done_side.scale[14:0] == '0) ? FP32_ZERO : recip_result;
+
+  cit_ram_1r1w #(
+      .DEPTH(POST_RG_BUFS * NUM_DPUS * CHUNKS),
+      .WIDTH($bits(fp32_t)),
+      .FLOP_MAX_BITS(0)
+  ) u_inverse_ram (
+      .clk  (clk),
+      .re   (inverse_read),
+      .raddr({inverse_buffer, inverse_row, inverse_chunk}),
+      .rdata(read_inverse),
+      .we   (done_valid),
+      .waddr(done_side.meta),
+      .wdata(done_inverse)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,15 +310,12 @@ module cit_post_scale
   // READS
   // Scales of group G go to bytes 2G and 2G + 1 of the scale beat, zeros above.
   bf16_t read_scales[CHUNKS];
-  logic  read_width_32;
-  logic  read_width_64;
-  logic  read_head;
+  logic read_width_32;
+  logic read_width_64;
 
-  assign read_inverse = inverse_table_q[read_buffer][read_row][read_chunk];
   assign read_width_32 = read_group == GROUP_32;
   assign read_width_64 = (read_group == GROUP_64) || (!read_head_dim_128 &&
                                                       (read_group == GROUP_128));
-  assign read_head = read_chunk[1];
 
   always_comb begin
     for (int chunk = 0; chunk < CHUNKS; chunk++) begin

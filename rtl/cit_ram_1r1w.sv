@@ -1,8 +1,12 @@
 // Two-port RAM wrapper, one read and one write port, with a one-cycle read.
 module cit_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH         = 64,
+    parameter  int unsigned WIDTH         = 64,
+    // Only the layout flow reads the flop limit.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  int unsigned FLOP_MAX_BITS = 4096,  // largest array left to flops
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W        = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              re,
@@ -14,7 +18,6 @@ module cit_ram_1r1w #(
 );
 
 `ifdef CIT_FAKERAM
-  localparam int unsigned FLOP_MAX_BITS = 4096;  // largest array left to flops
   localparam bit USE_MACROS = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 `else
   localparam bit USE_MACROS = 1'b0;

@@ -55,7 +55,10 @@ module cit_post_checker
     input logic         bank_lower_write,
     input logic         bank_upper_write,
     input logic         bank_write_buffer,
-    input logic [1:0]   bank_write_quarter
+    input logic [1:0]   bank_write_quarter,
+    input logic         inverse_read,
+    input logic [2:0]   inverse_row,
+    input logic [3:0]   inverse_rows_done
 );
 
   localparam int unsigned FREE_W = $clog2(POST_RG_BUFS + 1) + 1;
@@ -113,6 +116,13 @@ module cit_post_checker
       bank_read && (bank_lower_write || bank_upper_write) |->
       bank_raddr != {bank_write_buffer, bank_upper_write, bank_raddr[4:2], bank_write_quarter})
   else $error("row-group buffer read of the word being written");
+
+  // The scale pass writes the inverses of a buffer row by row, so a code beat that reads a
+  // finished row never meets a write of its word.
+  a_inverse_row_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inverse_read |-> inverse_rows_done > {1'b0, inverse_row})
+  else $error("inverse read of a row whose scales are not written");
 
   // QUERY HALVES
   a_group_has_block :
@@ -354,5 +364,8 @@ bind cit_post cit_post_checker u_post_checker (
     .bank_lower_write     (lower_write),
     .bank_upper_write     (upper_write_q),
     .bank_write_buffer    (write_buffer),
-    .bank_write_quarter   (write_quarter)
+    .bank_write_quarter   (write_quarter),
+    .inverse_read         (inverse_read),
+    .inverse_row          (inverse_row),
+    .inverse_rows_done    (scale_rows_done[inverse_buffer])
 );
