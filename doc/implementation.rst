@@ -128,7 +128,8 @@ RAM mapping
 ``cit_ram_sp`` and ``cit_ram_1r1w`` keep a behavioural array for simulation,
 lint and elaboration. Under ``CIT_FAKERAM`` an array of more than 4,096 bits is
 tiled onto macros by depth and width. An array of 4,096 bits or less stays as
-flops in every build.
+flops in every build, unless its instance lowers the limit (``FLOP_MAX_BITS``
+of ``cit_ram_1r1w``), which only the INT8 inverse table of Post does (Area).
 
 * Single-port arrays use ``fakeram7_64x256`` up to 64 words and
   ``fakeram7_256x256`` above that.
@@ -170,6 +171,10 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_sas_kvbuf``
      - 4 ``fakeregfile_128x64``
+   * - 128 x 64
+     - 1r1w
+     - ``cit_rfu_scores``, ``cit_post``
+     - 1 ``fakeregfile_128x64``
    * - 64 x 512
      - 1r1w
      - ``cit_rfu_rescale``
@@ -190,13 +195,17 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_sas_qbuf``
      - 4 ``fakeregfile_64x64``
+   * - 64 x 32, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_post_scale``
+     - 1 ``fakeregfile_64x64``
    * - 32 x 256
      - 1r1w
      - ``cit_sas_kvbuf``
      - 4 ``fakeregfile_64x64``
-   * - 16 x 256, 128 x 32, 128 x 16, 8 x 512
+   * - 16 x 256, 128 x 16
      - 1r1w
-     - ``cit_sas_kvbuf``, ``cit_post``, ``cit_rfu_scores``
+     - ``cit_sas_kvbuf``, ``cit_kvq_turn``
      - flops
 
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
@@ -204,6 +213,10 @@ runs 4,000 cycles of random reads and writes through the netlist and the
 behavioural wrapper in Icarus, with behavioural models of the macros
 (``syn/fakeram_models.v``). Every shape in the table passes. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
+The shape list of ``make ram-check`` does not yet hold 128 x 64 or the 64 x 32
+instance with its lowered limit. Both were run through the target's Yosys,
+Icarus and model steps by hand, the second with ``-G FLOP_MAX_BITS=0`` added,
+and pass (3,956 and 3,944 compares).
 
 Synthesis results
 -----------------
@@ -1058,6 +1071,384 @@ took 5 minutes 20 seconds at 0.9 GB and global placement without ports
 timing-driven global placement, at an overflow of 0.30 and 4.4 GB, to free
 memory for the linked runs (What did not finish). So the -81.2 ps placed
 figure of the old crossbar is not replaced yet.
+
+Area
+----
+
+Each core's support units came out larger than its multiplier array. In the
+linked runs of Whole block ``cit_rfu`` has 742,934 cells and ``cit_post``
+679,207, against 825,608 for the eight DPUs of ``cit_fmcu``. Most of the
+difference was storage held in flops. The RFU score buffers and the Post
+row-group buffers were each 16 banks of exactly 4,096 bits, the wrapper's
+flop limit, so every core held 128 Kbit in flops with their write enables
+and read multiplexers. Both now sit on register-file macros.
+
+Where the cells go
+~~~~~~~~~~~~~~~~~~
+
+We count the cells of each part netlist of ``make synth-part``. The flow
+flattens a part, so a flop keeps its hierarchical name and a gate does not.
+Each gate is therefore counted with the first flop, macro or part input
+whose input cone holds it, searching backwards from all of them at once.
+Gates that reach only output ports are counted apart.
+
+.. list-table:: Parts of ``cit_rfu`` and ``cit_post``, own logic, default build
+   :header-rows: 1
+
+   * - Part
+     - Contents
+     - Cells before
+     - Flops before
+     - Cells after
+     - Flops after
+     - Adders and compares after
+   * - ``cit_rfu`` score buffers (``u_scores.g_bank``)
+     - arrays, write steering, read registers and multiplexers
+     - 374,280
+     - 73,728
+     - 6,303 and 8 macros
+     - 0
+     - none
+   * - ``cit_rfu`` score fill (``u_scores``)
+     - tile max, key mask, buffer sides, key-pair registers after
+     - 10,659
+     - 1,247
+     - 12,450
+     - 2,023
+     - 9 and 16
+   * - ``cit_rfu`` element inputs
+     - operand selects ahead of the 16 exponent units
+     - 22,251
+     - 0
+     - 9,378
+     - 0
+     - with the unit's own logic
+   * - ``cit_rfu`` row sums (``u_rowsum``)
+     - 16-key tree, pair, half and update
+     - 47,158
+     - 2,753
+     - 47,113
+     - 2,753
+     - 168 and 74, which form 18 FP32 adders and one FP32 multiplier
+   * - ``cit_rfu`` control and slot state
+     - exp issue, slot copies of m and l, element context
+     - 19,954
+     - 5,180
+     - 18,975
+     - 5,179
+     - 18 and 38
+   * - ``cit_rfu`` rescale (``u_rescale``)
+     - factor working copy, r RAM inputs, exponent unit inputs
+     - 8,996
+     - 1,145
+     - 8,978
+     - 1,145
+     - 0 and 3
+   * - ``cit_rfu`` state RAM inputs
+     - m and l write data
+     - 9,284
+     - 0
+     - 9,637
+     - 0
+     - with the unit's own logic
+   * - ``cit_post`` row-group buffers (``g_bank``)
+     - arrays, write steering, read registers and multiplexers
+     - 367,957
+     - 66,048
+     - 6,221 and 8 macros
+     - 0
+     - none
+   * - ``cit_post`` INT8 scales (``g_scale``)
+     - group max-abs, scale and inverse tables, scale pass
+     - 33,113
+     - 5,494
+     - 25,850 and 1 macro
+     - 3,446
+     - 5 and 77
+   * - ``cit_post`` INT8 codes (``g_quant``)
+     - rounding, clamp, code pairs, data pipeline
+     - 18,051
+     - 1,475
+     - 13,574
+     - 1,475
+     - 96 and 64
+   * - ``cit_post`` control and normalize pipeline
+     - drain sequence, header pipeline, rotation, job ends
+     - 11,927
+     - 1,075
+     - 13,529
+     - 1,849
+     - 70 and 5
+   * - ``cit_post`` output queue (``u_out``)
+     - 10 write beats
+     - 10,969
+     - 3,061
+     - 10,972
+     - 3,061
+     - 12 and 0
+   * - ``cit_post`` drain and block queues
+     - 6 row-group entries, 4 blocks
+     - 10,057
+     - 2,424
+     - 10,035
+     - 2,424
+     - 8 and 0
+   * - ``cit_post`` row-sum reciprocals (``u_recip``)
+     - l RAM inputs, reciprocal table
+     - 4,734
+     - 1,111
+     - 4,729
+     - 1,111
+     - 1 and 4
+   * - ``cit_post`` row addresses (``u_walk``)
+     - walker of the output rows
+     - 2,387
+     - 132
+     - 2,463
+     - 132
+     - 7 and 0
+
+Gates that reach only output ports are 1,074 cells in ``cit_rfu`` and 5,390 in
+``cit_post`` before the change (1,074 and 5,387 after). The macros and the part
+instances (17 in ``cit_rfu``, 36 in ``cit_post``) make up the rest of each
+total. The last column counts the adders, subtractors and compares that
+Yosys infers before technology mapping (``scripts/area_operators.py``), and
+the cell columns come from ``scripts/area_cones.py`` on the part netlists.
+The multipliers, reciprocals and exponent units of both units are parts of
+their own and not in these rows.
+
+Before the change the score buffers held 76% of the RFU's own cells and the
+row-group buffers 79% of Post's. Of those cells 73,728 and 66,048 were flops
+(the arrays and their registered read data), and the rest were write
+enables, write data steering and read multiplexers: 8 to 1 per score bank
+and then 16 to 1 over the row halves of a score word, which falls in the
+element inputs, and 128 to 1 per Post bank. On macros each buffer keeps
+about 6,300 cells of write steering, and the element inputs of the RFU lose
+the 16-to-1 select (22,251 to 9,378 cells). The arithmetic is small beside
+the old buffers. The row-sum tree of the RFU is 47,113 cells, and the 17
+exponent units and the multipliers and reciprocals of Post are parts of
+their own.
+
+.. list-table:: Own logic of ``cit_rfu`` and ``cit_post``, ``make synth-part``, default build
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Macros
+     - Cell area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Bits in flop arrays
+   * - ``cit_rfu`` before
+     - 493,697
+     - 84,053
+     - 24 ``fakeregfile_64x64``
+     - 71,791
+     - +684.9
+     - +19.1
+     - 70,912
+   * - ``cit_rfu`` after
+     - 113,957
+     - 11,100
+     - 24 ``fakeregfile_64x64``, 8 ``fakeregfile_128x64``
+     - 21,564
+     - +629.9
+     - +19.1
+     - 5,376
+   * - ``cit_post`` before
+     - 464,629
+     - 80,820
+     - 8 ``fakeregfile_64x64``
+     - 64,208
+     - +950.0
+     - +7.2
+     - 77,052
+   * - ``cit_post`` after
+     - 92,813
+     - 13,498
+     - 9 ``fakeregfile_64x64``, 8 ``fakeregfile_128x64``
+     - 16,394
+     - +1,039.7
+     - -2.0
+     - 9,468
+
+The before rows are the RTL of this release and give the same cells and
+slack as the runs of Whole block. The cell area is the flow's Yosys report
+and includes the macros (234 um2 for a ``fakeregfile_64x64``, 281 um2 for a
+``fakeregfile_128x64``). The last column counts the arrays of the RTL that
+stay in flops (the score buffers, the row-group buffers, the queues and
+tables below), without pipeline registers.
+
+The RFU falls from 493,697 to 113,957 cells and Post from 464,629 to 92,813,
+77% and 80% fewer, and the cell area with the macros from 71,791 to
+21,564 um2 and from 64,208 to 16,394 um2. With their parts, which did not
+change, the two units come to about 363,000 and 307,000 cells in place of
+742,934 and 679,207. Each core loses about 750,000 cells and the block about
+3.0 million of its 10.3 million. These linked figures are sums with the
+parts' cells of the linked runs of Whole block, because ``make synth`` of
+``cit_rfu``, ``cit_post``, ``cit_core`` and ``cit_top`` was not run again
+here.
+
+Post gains 89.7 ps of setup at WC. The worst path of the RFU is the one it
+had before, from the preparation select ``prep_buf_q`` through a buffer
+chain and one AO21x1 that drives 24 pins of the l RAM read address (799 ps
+in that cell). It keeps +629.9 ps against +684.9 ps, the difference coming
+from another buffer chain on the same net, and placement will buffer it.
+Post misses hold at BC by 2.0 ps at the address pins of the inverse RAM,
+which flops drive directly. With ideal clocks their clock-to-output at BC is
+under the 50 ps hold time of the macro, the same arc as at the RFU's rescale
+RAM and the quantizer's data queue, and it is left to the hold repair after
+clock-tree synthesis.
+
+Buffers on macros
+~~~~~~~~~~~~~~~~~
+
+A 32-bit array word would leave half of a 64-bit macro column unused, so
+both buffers pack two values into one 64-bit word and use eight banks
+instead of sixteen. No write mask is used, so the two halves of a word must
+be written together and read together. They hold one value of an even key
+(or lane) and of the odd key after it:
+
+* RFU scores: bank word = row half ``e`` at keys ``2j`` and ``2j + 1``. Entry
+  ``e`` of key pair ``p`` of a chunk (``p = key[3:1]``) sits in bank
+  ``(e + p) mod 8`` at address ``{buffer, chunk, e}``. A QK beat with an
+  even key is held in a register. The beat with the odd key writes row
+  halves 0 to 7 of the pair in the eight banks, and row halves 8 to 15 follow
+  in the next cycle from the held values. An exp chunk reads row half ``e``
+  of 16 keys from the eight banks and rotates the words by ``e mod 8``.
+* Post: bank word = value ``s = 2 * row + half`` at lanes ``2j`` and
+  ``2j + 1``. Slot ``s`` of lane pair ``p`` of a quarter sits in bank
+  ``(s + p) mod 8`` at address ``{buffer, s, quarter}``. Slots 0 to 7 (rows 0
+  to 3) are written with the odd lane and slots 8 to 15 in the next cycle.
+  An output beat reads one slot of 16 lanes and rotates the words by
+  ``s mod 8``.
+
+Each buffer maps onto eight ``fakeregfile_128x64`` (128 words of 64 bits,
+8,192 bits each), the whole 64 Kbit of two row groups. The read latency
+stays one cycle, so no pipeline depth changes and Microarchitecture,
+Pipeline latencies holds as it is.
+
+The late write of the upper half never meets a read. In the RFU the first
+chunk of a buffer is read four cycles after its last beat at the earliest
+(full, row-state read, prepared, run), three cycles after the late write.
+In Post the drain of a row group starts at row 0, which the late write does
+not touch. A 1R1W read of the word being written returns X in simulation,
+so the checkers assert both rules (``a_score_read_write``,
+``a_bank_read_write``), that keys arrive as even and odd pairs and that the
+two writes never fall in one cycle.
+
+The INT8 inverse table of Post (64 inverses of 32 bits) is written once per
+scale item and read once per code beat, which fits the 1R1W register file.
+At 2,048 bits it is under the wrapper's limit, so ``cit_ram_1r1w`` now takes
+the limit as a parameter (``FLOP_MAX_BITS``, 4,096 by default) and this
+instance sets it to 0. One ``fakeregfile_64x64`` (234 um2) is smaller than
+2,048 flops with their 64-to-1 multiplexer (about 750 um2 of flops alone).
+The code beats read the RAM one stage ahead of the multiplier output, so
+the output latency is unchanged. The checker asserts that a code beat only
+reads a row whose scales are written, so the scale pass never writes the
+word being read.
+
+The wrapper's default limit stays at 4,096 bits. Lowering it to 2 Kbit would
+also move the 16 x 256 arrays of ``cit_sas_kvbuf``, the 128 x 16 banks of
+``cit_kvq_turn`` and the 32 x 128 word RAMs of ``cit_kvq_vscale`` onto
+macros, whose 218 ps clock-to-output falls on paths timed with flops, and
+``cit_sas`` keeps only +25.4 ps. That choice belongs with those units.
+
+Arrays left in flops
+~~~~~~~~~~~~~~~~~~~~
+
+Every array of 2 Kbit or more in the two units is on a macro except the
+output queue of Post. The state RAMs were on macros already: m and l of the
+RFU (32 x 512 each) and the row sums of Post (32 x 512) use eight
+``fakeregfile_64x64`` each at half their depth, and the rescale factors of
+the RFU (64 x 512) fill theirs. m and l share a read address but are written
+at different times, so without a write mask they cannot share a word. The
+arrays below 2 Kbit are listed because they are most of what is left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Ports and access
+     - Reason for flops
+   * - ``cit_post`` output queue (``u_out``)
+     - 3,030 (10 x 303)
+     - FIFO, one push per output beat, head shown on the DMA write port in
+       the cycle it is read
+     - The head must be on the port without a read cycle. A RAM would add
+       a 303-bit head register, and 10 words would take five
+       ``fakeregfile_64x64`` (1,170 um2), more than the 3,030 flops
+       (about 1,100 um2).
+   * - ``cit_post`` group max-abs (``chunk_max_q``)
+     - 1,984
+     - 16 of 64 entries compared and updated by every final beat, all read
+       by the scale pass
+     - 16 read-modify-writes per cycle
+   * - ``cit_post`` drain and block queues
+     - 1,206 (6 x 201), 1,200 (4 x 300)
+     - FIFOs with their heads read in the same cycle
+     - head without a read cycle, 6 and 4 words
+   * - ``cit_post`` scale table, reciprocal table
+     - 1,024 each
+     - scale table: four groups of a row read at once; reciprocal table: read
+       by the normalize stage and the scale pass in the same cycle
+     - wide or dual reads
+   * - ``cit_rfu`` slot copies (``slot_m_old_q``, ``slot_m_new_q``,
+       ``l_work_q``)
+     - 1,024 each
+     - all 16 row halves written in one cycle at the start of a row group,
+       then m read by the rescale issue and an exp chunk and l by the row-sum
+       update in the same cycle, and all of l read for the l RAM word
+     - 16-entry writes and reads, up to three reads per cycle
+   * - ``cit_rfu`` rescale working copy, tile max
+     - 1,024 each
+     - one factor written per cycle beside a lookup and a whole-word read;
+       every tile max compared and updated by each QK beat
+     - whole-word reads, 16 read-modify-writes per cycle
+
+Quantizer tables
+~~~~~~~~~~~~~~~~
+
+The quantizer's tables are reported here and not changed. The figures are
+from ``make synth-part UNIT=cit_kvq`` on the RTL with the quantizer's timing
+changes (the rotation's balanced row-exponent tree and the registered lane
+subtractors), 753,792 cells and 17 macros, against 756,705 cells in the
+first whole run of Whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Bits in flops
+     - Cells of its part
+   * - landing snoop V bounds, per staging slot, key half and lane
+       (``u_work.u_land``)
+     - 32,768
+     - 274,489
+   * - V corner turn banks, 16 x 128 x 16 (``u_write.u_turn``)
+     - 32,768
+     - 200,867
+   * - V scale and middle word RAMs, 4 x 32 x 128 (``u_vscale``)
+     - 16,384
+     - 93,853
+   * - packer write queue, 16 x 274 (``u_quant.u_pack``)
+     - 4,384
+     - 19,703
+   * - scale FIFO, 44 x 48 (``u_match.u_scale_fifo``)
+     - 2,112
+     - 7,453
+   * - rotation row buffer (``u_rotate``)
+     - 2,048
+     - 26,600
+
+These six tables hold 90,464 bits and their parts 622,965 cells, 83% of
+the unit. The cells of a part are counted by input cone as above, so they
+include the part's other logic. ``cit_fmcu_dpu`` holds 256 bits in one
+array and 3,589 flops in all, with 148 multipliers, 262 adders and
+subtractors and 60 compares before mapping (Yosys on the RTL of this
+release), in 90,166 cells (Whole block, Runs).
 
 Open timing paths
 -----------------

@@ -98,6 +98,7 @@ listed under Known issues.
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
 | `cit_kvq` after synthesis, first whole run | no negative slack at 2,500 ps | -830.4 ps setup at WC (missed, 73 endpoints in the rotation's row exponent and the lane subtractors), -2.0 ps hold at BC on RAM data pins before clock-tree synthesis, 756,705 cells and 17 macros | `make synth-part UNIT=cit_kvq` |
 | `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +847.9 / +30.8 ps (825,608 cells), `cit_rfu` +684.9 / -1.3 ps (742,934 cells, the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells) | `make synth UNIT=...` |
+| `cit_rfu` and `cit_post` own logic, score and row-group buffers on register-file macros (the row above is from before) | reported | `cit_rfu` 113,957 cells and 32 macros (493,697 and 24 before), +629.9 ps setup at WC, +19.1 ps hold at BC; `cit_post` 92,813 cells and 17 macros (464,629 and 8 before), +1,039.7 ps, -2.0 ps hold at BC on the inverse RAM's address pins before clock-tree synthesis. Flop-array bits 5,376 and 9,468 (70,912 and 77,052 before) | `make synth-part UNIT=cit_rfu`, `UNIT=cit_post` |
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,514,554 cells and 188 macros | `make synth UNIT=cit_core` |
 | `cit_top` linked, four core models, default build | no negative slack at 2,500 ps | with `cit_kvq` and `cit_stmu` left open: +156.6 ps setup at WC, +7.5 ps hold at BC, 10,276,107 cells and 816 macros; paths between units keep at least +2,000.3 ps (operand select into the DPUs), +2,002.3 ps (KV broadcast to four cores), +2,148.1 ps (`cit_sas` to `cit_rfu`), +1,296.1 ps (`cit_rfu` to the accumulator). With `cit_kvq` linked: -830.4 ps, its own miss. `cit_stmu` at 30 slots and the minimal build were not run | `make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"` |
 | layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_dma` with its reset fixes passed clock-tree synthesis and global route (+449.2 / +40.7 ps) and its detailed route was stopped after 33 minutes at 8.3 GB. `cit_gbuf_bank` missed after two attempts (-8.2 ps hold at BC after global route, 2,916 router violations after the first detailed-route pass). 8 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
