@@ -55,14 +55,6 @@ proc leaf_cells {instance pattern} {
   return $cells
 }
 
-proc part_pins {part direction} {
-  set pins {}
-  foreach instance [instances_of $part] {
-    lappend pins {*}[get_pins -quiet -filter "direction == $direction" -of_objects $instance]
-  }
-  return $pins
-}
-
 # CELLS PER PART
 # A part's own cells are counted in its first instance, without the parts under it.
 set total_cells 0
@@ -108,96 +100,32 @@ foreach scene $::env(CORNERS) {
   }
 }
 
-# CROSSINGS
-# The worst setup path at WC and hold path at BC into and out of every part, which its own
-# run timed against the port budget only.
-foreach part $::env(SYN_PARTS) {
-  if {$part eq $::env(DESIGN_NAME)} {
-    continue
-  }
-  foreach {direction label} {input into output out_of} {
-    set pins [part_pins $part $direction]
-    foreach {check delay scene} {setup max WC hold min BC} {
-      set path_end [lindex [find_timing_paths -through $pins -path_delay $delay -scenes $scene \
-                              -sort_by_slack] 0]
-      if {$path_end eq ""} {
-        puts "CROSSING ${label}_$part ${check}_$scene unconstrained"
-      } else {
-        puts "CROSSING ${label}_$part ${check}_$scene [sta::format_time [$path_end slack] 1]\
-              [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]"
-      }
-    }
-  }
-}
-
-# PATHS BETWEEN PARTS
-# The worst setup path at WC and hold path at BC from each part instantiated at this level,
-# a timing model included, into each other one.
-set children {}
-foreach part [concat $::env(SYN_PARTS) $model_names] {
-  if {$part ne $::env(DESIGN_NAME) && [llength [get_cells -quiet -filter "ref_name == $part" *]] > 0} {
-    lappend children $part
-  }
-}
-# A part output that drives a part input on the same net is one wire arc, and OpenSTA
-# advances a path past only one -through per arc, so a search through both sets of pins
-# finds no path there. The inputs that the part drives directly are found by net and searched
-# alone. Parts joined through logic of this level are searched through both sets.
-proc part_nets {pins} {
-  set nets [dict create]
-  foreach pin $pins {
-    set net [get_nets -quiet -of_objects $pin]
-    if {$net ne ""} {
-      dict set nets [get_full_name $net] 1
-    }
-  }
-  return $nets
-}
-
-foreach from $children {
-  set out_pins [get_pins -quiet -filter "direction == output" -of_objects [get_cells -filter "ref_name == $from" *]]
-  set out_nets [part_nets $out_pins]
-  foreach to $children {
-    if {$to eq $from} {
-      continue
-    }
-    set in_pins [get_pins -quiet -filter "direction == input" -of_objects [get_cells -filter "ref_name == $to" *]]
-    set driven {}
-    foreach pin $in_pins {
-      set net [get_nets -quiet -of_objects $pin]
-      if {$net ne "" && [dict exists $out_nets [get_full_name $net]]} {
-        lappend driven $pin
-      }
-    }
-    # A path end is freed by the next search, so its figures are read at once.
-    foreach {check delay scene} {setup max WC hold min BC} {
-      set searches [list [list -through $out_pins -through $in_pins]]
-      if {[llength $driven] > 0} {
-        lappend searches [list -through $driven]
-      }
-      set worst {}
-      foreach search $searches {
-        set path_end [lindex [find_timing_paths {*}$search -path_delay $delay -scenes $scene -sort_by_slack] 0]
-        if {$path_end ne "" && ($worst eq "" || [$path_end slack] < [lindex $worst 0])} {
-          set worst [list [$path_end slack] [get_full_name [get_property $path_end startpoint]] \
-                       [get_full_name [get_property $path_end endpoint]]]
-        }
-      }
-      if {$worst ne ""} {
-        lassign $worst slack startpoint endpoint
-        puts "BETWEEN ${from}_to_$to ${check}_$scene [sta::format_time $slack 1] $startpoint $endpoint"
-      }
-    }
-  }
-}
-
 # WORST PATHS
-puts "WORST setup_WC"
-report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
-puts "WORST hold_BC"
-report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
-report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits 1
+# The ten worst setup endpoints at WC and hold endpoints at BC, each as one PATH line with its
+# slack, logic levels, startpoint and endpoint, then the worst path of each check in full. A
+# timing model counts as one level.
+proc path_levels {path_end} {
+  set levels 0
+  foreach point [lrange [get_property $path_end points] 1 end] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output" && ![sta::Pin_is_top_level_port $pin]} {
+      incr levels
+    }
+  }
+  return $levels
+}
+
+foreach {check delay scene} {setup max WC hold min BC} {
+  puts "WORST ${check}_$scene"
+  set rank 0
+  foreach path_end [lrange [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 10 \
+                              -endpoint_path_count 1 -sort_by_slack] 0 9] {
+    incr rank
+    puts "PATH ${check}_$scene $rank [sta::format_time [$path_end slack] 1] levels [path_levels $path_end]\
+          [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]"
+  }
+}
+report_checks -path_delay max -scenes WC -fields {fanout cap slew} -digits 1
 report_checks -path_delay min -scenes BC -digits 1
 
 # FAILING ENDPOINTS
@@ -218,6 +146,162 @@ if {[info exists ::env(SYN_MODEL_DIR)] && $::env(SYN_MODEL_DIR) ne ""} {
   foreach scene $::env(CORNERS) {
     write_timing_model -scene $scene -library_name $::env(DESIGN_NAME)_$scene -cell_name $::env(DESIGN_NAME) \
       [file join $::env(SYN_MODEL_DIR) $::env(DESIGN_NAME)_$scene.lib]
+  }
+}
+puts "SUMMARY model_seconds [expr {[clock seconds] - $run_start}]"
+
+# CROSSINGS
+# The worst setup and hold path into and out of every part, which its own run timed against
+# the port budget only, and between every two parts at this level. A search through every
+# port of a large part re-times the netlist and took longer than the rest of the run, so the
+# boundaries are read from the slacks of the leaf pins on their nets instead. The slack of a
+# pin is the worst over both corners, which is WC for setup and BC for hold here, and each line
+# names the startpoint of that path and the leaf pin where it crosses.
+proc leaf_pins_on {pin} {
+  set net [get_nets -quiet -of_objects $pin]
+  if {$net eq ""} {
+    return {}
+  }
+  set pins {}
+  set iterator [$net connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {[sta::Pin_is_leaf $other] || [sta::Pin_is_top_level_port $other]} {
+      lappend pins $other
+    }
+  }
+  $iterator finish
+  return $pins
+}
+
+proc is_under {pin prefix} {
+  return [string equal -length [string length $prefix] $prefix [get_full_name $pin]]
+}
+
+# Loads of a part pin on the far side of the boundary: inside the instance for an input,
+# outside it for an output. A pin of a timing model is a leaf pin and is its own load.
+proc crossing_loads {pin instance} {
+  if {[sta::Pin_is_leaf $pin]} {
+    if {[get_property $pin direction] eq "input"} {
+      return [list $pin]
+    }
+    set inside 0
+  } else {
+    set inside [expr {[get_property $pin direction] eq "input"}]
+  }
+  set prefix "[get_full_name $instance]/"
+  set loads {}
+  foreach other [leaf_pins_on $pin] {
+    if {[sta::Pin_is_top_level_port $other]} {
+      if {!$inside && [get_property $other direction] eq "output"} {
+        lappend loads $other
+      }
+    } elseif {[sta::Pin_is_load $other] && [is_under $other $prefix] == $inside} {
+      lappend loads $other
+    }
+  }
+  return $loads
+}
+
+proc pin_slack {pin delay} {
+  set slack [get_property $pin [expr {$delay eq "max" ? "slack_max" : "slack_min"}]]
+  return [expr {[string is double -strict $slack] ? $slack : "INF"}]
+}
+
+# Keeps the worst pin of a boundary in a dict entry {slack pin}.
+proc keep_worst {worst_name key slack pin} {
+  upvar $worst_name worst
+  if {$slack eq "INF"} {
+    return
+  }
+  if {![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0]} {
+    dict set worst $key [list $slack $pin]
+  }
+}
+
+proc boundary_line {label entry delay} {
+  if {$entry eq ""} {
+    return "$label unconstrained"
+  }
+  set pin [lindex $entry 1]
+  set path [sta::vertex_worst_slack_path [lindex [$pin vertices] 0] $delay]
+  return "$label [sta::format_time [$path slack] 1] [get_full_name [[$path start_path] pin]] [get_full_name $pin]"
+}
+
+foreach part $::env(SYN_PARTS) {
+  if {$part eq $::env(DESIGN_NAME)} {
+    continue
+  }
+  set worst [dict create]
+  foreach instance [instances_of $part] {
+    foreach pin [get_pins -quiet -of_objects $instance] {
+      set direction [get_property $pin direction]
+      foreach load [crossing_loads $pin $instance] {
+        foreach delay {max min} {
+          keep_worst worst $direction,$delay [pin_slack $load $delay] $load
+        }
+      }
+    }
+  }
+  foreach {direction label} {input into output out_of} {
+    foreach {check delay} {setup max hold min} {
+      set entry [expr {[dict exists $worst $direction,$delay] ? [dict get $worst $direction,$delay] : ""}]
+      puts "CROSSING [boundary_line "${label}_$part $check" $entry $delay]"
+    }
+  }
+}
+
+# PATHS BETWEEN PARTS
+# Each input of a part or timing model at this level is charged to the part that drives its
+# net. An input driven by the logic of this level is charged to the unit itself, and one driven
+# by a port to the ports.
+set owners [dict create]
+set children {}
+foreach part [concat $::env(SYN_PARTS) $model_names] {
+  if {$part eq $::env(DESIGN_NAME)} {
+    continue
+  }
+  foreach instance [get_cells -quiet -filter "ref_name == $part" *] {
+    dict set owners [get_full_name $instance] $part
+    lappend children $instance
+  }
+}
+
+proc owner_of {pin} {
+  if {[sta::Pin_is_top_level_port $pin]} {
+    return ports
+  }
+  set first [lindex [split [get_full_name $pin] /] 0]
+  return [expr {[dict exists $::owners $first] ? [dict get $::owners $first] : $::env(DESIGN_NAME)}]
+}
+
+set worst [dict create]
+foreach instance $children {
+  set to [dict get $owners [get_full_name $instance]]
+  foreach pin [get_pins -quiet -filter "direction == input" -of_objects $instance] {
+    set from ""
+    foreach other [leaf_pins_on $pin] {
+      if {[sta::Pin_is_top_level_port $other] ? [get_property $other direction] eq "input" \
+            : [sta::Pin_is_driver $other]} {
+        set from [owner_of $other]
+        break
+      }
+    }
+    if {$from eq "" || $from eq "ports" || $from eq $to} {
+      continue
+    }
+    foreach load [crossing_loads $pin $instance] {
+      foreach delay {max min} {
+        keep_worst worst ${from}_to_$to,$delay [pin_slack $load $delay] $load
+      }
+    }
+  }
+}
+foreach key [lsort [dict keys $worst *,max]] {
+  set pair [string range $key 0 end-4]
+  foreach {check delay} {setup max hold min} {
+    set entry [expr {[dict exists $worst $pair,$delay] ? [dict get $worst $pair,$delay] : ""}]
+    puts "BETWEEN [boundary_line "$pair $check" $entry $delay]"
   }
 }
 

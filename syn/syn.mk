@@ -68,9 +68,10 @@ STA          ?= sta
 # Linking all four cores at once needs more memory than these machines have free, so a
 # core is linked and timed on its own and joins cit_top as a timing model of its ports. A
 # core alone is about 2.5 million cells, so its FMCU, RFU and Post join it the same way.
-# SYN_MODEL_PARTS= links the whole block instead.
+# SYN_MODEL_PARTS= links the whole block instead. A model sits beside the part netlists of
+# its variant, so the FMCU model serves both builds.
 SYN_MODEL_PARTS ?= cit_core cit_fmcu cit_rfu cit_post
-SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models/$(SYN_BUILD)
+SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models
 
 # Parts named in SYN_LINK_OPEN stay black boxes in a linked run, so the paths between the
 # other parts can be timed before every part has been synthesized. Paths through them are
@@ -84,8 +85,9 @@ syn_unique    = $(if $(1),$(firstword $(1)) $(call syn_unique,$(filter-out $(fir
 syn_tree_all  = $(if $(call syn_is_model,$(1))$(filter $(1),$(SYN_LINK_OPEN)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree_all,$(part))) $(1))
 syn_tree      = $(call syn_unique,$(call syn_tree_all,$(1)))
 syn_models    = $(foreach part,$(filter-out $(SYN_LINK_OPEN),$(SYN_PARTS_$(1))),$(if $(call syn_is_model,$(part)),$(part),$(call syn_models,$(part))))
-SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(SYN_MODELS_DIR)/$(part))
 syn_variant   = $(if $(SYN_OPTIONS_$(1)),$(SYN_BUILD),common)
+syn_model_dir = $(SYN_MODELS_DIR)/$(call syn_variant,$(1))/$(1)
+SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(call syn_model_dir,$(part)))
 syn_netlist   = $(SYN_PARTS_DIR)/$(call syn_variant,$(1))/$(1)/linked.v
 syn_option    = $(or $(patsubst -GCIT_$(1)=%,%,$(filter -GCIT_$(1)=%,$(shell cat $(FLIST_$(2))))),1)
 syn_params    = $(foreach option,$(SYN_OPTIONS_$(1)),$(option) $(call syn_option,$(option:CIT_%=%),$(2)))
@@ -141,6 +143,20 @@ $(SYN_PARTS_DIR)/%/netlist.v:
 
 .PRECIOUS: $(SYN_PARTS_DIR)/%/netlist.v $(SYN_PARTS_DIR)/%/linked.v
 
+# A part netlist can be taken from another run of this flow on the same RTL, given as
+# PART=FILE in SYN_IMPORT, where FILE is the netlist.v of a part run or the 1_2_yosys.v of a
+# unit run without parts. It is copied again whenever FILE is newer, and its synthesis log
+# comes with it when there is one.
+SYN_IMPORT ?=
+syn_import_file = $(patsubst $(1)=%,%,$(filter $(1)=%,$(SYN_IMPORT)))
+define syn_import_rule
+$(patsubst %/linked.v,%/netlist.v,$(call syn_netlist,$(1))): $(2)
+	@mkdir -p $$(@D)
+	cp $$< $$@
+	-cp $$(firstword $$(wildcard $$(<D)/synth.log $$(<D)/../../../../logs/asap7/$(1)/base/1_2_yosys.log)) $$(@D)/synth.log
+endef
+$(foreach import,$(SYN_IMPORT),$(eval $(call syn_import_rule,$(firstword $(subst =, ,$(import))),$(call syn_import_file,$(firstword $(subst =, ,$(import)))))))
+
 # OpenSTA reads no parameter values on an instance, so they are dropped. Every part is
 # synthesized with the values that its parent passes.
 $(SYN_PARTS_DIR)/%/linked.v: $(SYN_PARTS_DIR)/%/netlist.v
@@ -166,14 +182,14 @@ $(SYN_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(m
 	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_WORK)/link.tcl \
 	  RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
 	  SYN_BLACK_BOXES="$(SYN_LINK_OPEN)" \
-	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(SYN_MODELS_DIR)/$(UNIT))" \
+	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(call syn_model_dir,$(UNIT)))" \
 	  > $@.tmp 2>&1
 	@grep -q 'SUMMARY setup_WC' $@.tmp
 	@mv $@.tmp $@
 	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(UNIT) $(SYN_BUILD): /' | tee $(SYN_WORK)/synth_summary.txt
 
 $(SYN_MODELS_DIR)/%_WC.lib:
-	$(MAKE) synth UNIT=$(*F) SYN_BUILD=$(SYN_BUILD)
+	$(MAKE) synth UNIT=$(*F) SYN_BUILD=$(SYN_BUILD) SYN_LINK_OPEN= SYN_IMPORT="$(SYN_IMPORT)"
 	test -f $@
 
 # RAM WRAPPER CHECK
