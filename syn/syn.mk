@@ -75,7 +75,8 @@ SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models
 
 # Parts named in SYN_LINK_OPEN stay black boxes in a linked run, so the paths between the
 # other parts can be timed before every part has been synthesized. Paths through them are
-# not timed.
+# not timed. Such a run works in <unit>_<build>_open, runs again every time, and writes no
+# timing model, so a parent never reads a model with parts missing.
 SYN_LINK_OPEN ?=
 
 # The largest parts come first, so that make -j starts them first. A part under several
@@ -92,6 +93,9 @@ syn_netlist   = $(SYN_PARTS_DIR)/$(call syn_variant,$(1))/$(1)/linked.v
 syn_option    = $(or $(patsubst -GCIT_$(1)=%,%,$(filter -GCIT_$(1)=%,$(shell cat $(FLIST_$(2))))),1)
 syn_params    = $(foreach option,$(SYN_OPTIONS_$(1)),$(option) $(call syn_option,$(option:CIT_%=%),$(2)))
 SYN_NETLISTS  = $(foreach part,$(call syn_tree,$(UNIT)),$(call syn_netlist,$(part)))
+syn_subtree   = $(foreach part,$(SYN_PARTS_$(1)),$(part) $(call syn_subtree,$(part)))
+SYN_OPEN_HERE = $(filter $(SYN_LINK_OPEN),$(call syn_subtree,$(UNIT)))
+SYN_LINK_WORK = $(SYN_WORK)$(if $(SYN_OPEN_HERE),_open)
 
 .PHONY: synth synth-part place
 
@@ -99,7 +103,7 @@ SYN_NETLISTS  = $(foreach part,$(call syn_tree,$(UNIT)),$(call syn_netlist,$(par
 synth-part: $(patsubst %/linked.v,%/timing.log,$(call syn_netlist,$(UNIT)))
 
 ifneq ($(SYN_PARTS_$(UNIT)),)
-synth: $(SYN_WORK)/link_timing.log
+synth: $(SYN_LINK_WORK)/link_timing.log
 else
 synth:
 	@mkdir -p $(SYN_WORK)
@@ -175,18 +179,21 @@ $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
 	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(*F) $(*D): /'
 
 # The linked netlist is timed by OpenSTA under the flow's environment, at both corners.
-$(SYN_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
-    $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log)
-	@mkdir -p $(SYN_WORK)
-	cp $(SYN_DIR)/link.tcl $(SYN_WORK)/link.tcl
-	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_WORK)/link.tcl \
-	  RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
-	  SYN_BLACK_BOXES="$(SYN_LINK_OPEN)" \
-	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(call syn_model_dir,$(UNIT)))" \
+$(SYN_LINK_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
+    $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log) $(if $(SYN_OPEN_HERE),syn-always)
+	@mkdir -p $(@D) $(SYN_WORK)
+	cp $(SYN_DIR)/link.tcl $(@D)/link.tcl
+	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(@D)/link.tcl \
+	  WORK_HOME=$(@D) RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
+	  SYN_BLACK_BOXES="$(SYN_OPEN_HERE)" SYN_MODELS="$(SYN_MODELS)" \
+	  SYN_MODEL_DIR="$(if $(SYN_OPEN_HERE),,$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(call syn_model_dir,$(UNIT))))" \
 	  > $@.tmp 2>&1
 	@grep -q 'SUMMARY setup_WC' $@.tmp
 	@mv $@.tmp $@
-	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(UNIT) $(SYN_BUILD): /' | tee $(SYN_WORK)/synth_summary.txt
+	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(UNIT) $(SYN_BUILD)$(if $(SYN_OPEN_HERE), without $(SYN_OPEN_HERE)): /' | \
+	  tee $(@D)/synth_summary.txt
+
+.PHONY: syn-always
 
 $(SYN_MODELS_DIR)/%_WC.lib:
 	$(MAKE) synth UNIT=$(*F) SYN_BUILD=$(SYN_BUILD) SYN_LINK_OPEN= SYN_IMPORT="$(SYN_IMPORT)"
