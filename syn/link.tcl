@@ -223,9 +223,13 @@ proc boundary_line {label entry delay} {
   if {$entry eq ""} {
     return "$label unconstrained"
   }
-  set pin [lindex $entry 1]
-  set path [sta::vertex_worst_slack_path [lindex [$pin vertices] 0] $delay]
-  return "$label [sta::format_time [$path slack] 1] [get_full_name [[$path start_path] pin]] [get_full_name $pin]"
+  lassign $entry slack pin
+  set start "unknown"
+  catch {
+    set path [sta::vertex_worst_slack_path [lindex [$pin vertices] 0] $delay]
+    set start [get_full_name [[$path start_path] pin]]
+  }
+  return "$label [sta::format_time [expr {$slack * 1e-12}] 1] $start [get_full_name $pin]"
 }
 
 foreach part $::env(SYN_PARTS) {
