@@ -449,24 +449,46 @@ The parts are independent make prerequisites, largest first, so
 ``$(BUILD)/syn/parts/<build>/<part>/``, where the build is ``common`` for a
 part that is the same in both builds, and leaves ``synth.log`` and
 ``timing.log`` there. A linked run writes ``link_timing.log`` and
-``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give the
-cells and macros of every part, the worst setup and hold slack at each
-corner, the worst path into and out of every part (``CROSSING`` lines), the
-worst path from each part to each other part at the same level (``BETWEEN``
-lines), the ten worst setup endpoints at WC with their full paths, the ten
-worst hold endpoints at BC, every failing setup endpoint at WC, and the wall
-time and peak memory of the OpenSTA run. A timing model leaves the cell and
-macro counts of its own linked run beside its Liberty files, and a run that
-reads the model adds them to its total. OpenSTA reads its script as it runs,
-so every run works on its own copy of ``syn/link.tcl``.
+``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give:
 
-Where a part output drives a part input on the same net, which OpenSTA
-times as a single wire arc, a search through the output pins of one part
-and then the input pins of the other found no path. The ``BETWEEN`` lines of
-the earlier runs therefore missed most pairs, such as ``cit_pquant`` into
-the P buffer of ``cit_sas``. The inputs that a part drives directly are now
-found by net and searched on their own, and parts joined through logic of
-their parent are still searched through both sets of pins.
+* the cells and macros of every part (``PART`` lines) and their total,
+* the worst setup and hold slack at each corner (``SUMMARY`` lines),
+* the ten worst setup endpoints at WC and hold endpoints at BC, one ``PATH``
+  line each with the slack, the logic levels, the startpoint and the
+  endpoint, then the worst path of each check in full,
+* every failing setup endpoint at WC,
+* the worst path into and out of every part (``CROSSING`` lines) and from
+  each part to each other part at the same level (``BETWEEN`` lines),
+* the wall time and peak memory of the OpenSTA run.
+
+A cell of a timing model counts as one logic level. A timing model leaves
+the cell and macro counts of its own linked run beside its Liberty files,
+and a run that reads the model adds them to its total. OpenSTA reads its
+script as it runs, so every run works on its own copy of ``syn/link.tcl``.
+
+The ``CROSSING`` and ``BETWEEN`` lines are read from the slacks of the leaf
+pins on the nets of each part boundary, which one timing update gives for
+every pin. Each line names the worst leaf pin on that boundary, its slack
+and the startpoint of its worst path. A pin slack is the worst over both
+corners, which is WC for setup and BC for hold on these netlists. An input
+is charged to the part that drives its net, or to the parent when logic of
+the parent drives it. The earlier runs searched for paths through every
+port of a part instead. Each search timed the netlist again, and the
+top-level run with ``cit_kvq`` linked was still in them when it was stopped
+at the last deadline. The summary, the worst paths and the timing model are
+now written before the boundaries.
+
+``SYN_LINK_OPEN`` leaves the named parts as black boxes, so that the rest can
+be linked before every part is synthesized. No path into or out of an open
+part is timed. Such a run works in ``$(BUILD)/syn/<unit>_<build>_open/``,
+runs again every time it is asked for, and writes no timing model, so a
+parent never reads a model with parts missing.
+
+A part netlist can also be taken from another run of this flow on the same
+RTL. ``SYN_IMPORT="<part>=<file>"`` names the file, either the ``netlist.v``
+of a part run or the ``1_2_yosys.v`` of a unit run without parts, and the
+part is then timed and linked like one synthesized here. The file is copied
+again whenever it is newer than the copy.
 
 The timing is taken before placement, and three things follow from that:
 
@@ -489,7 +511,10 @@ its own (``make synth UNIT=cit_core``), writes a timing model of the core's
 ports at each corner with ``write_timing_model``, and times ``cit_top`` with
 four instances of that model. Paths inside a core are timed in the core run
 and paths between a core and the other units in the top run.
-``SYN_MODEL_PARTS=`` links the whole netlist instead.
+``SYN_MODEL_PARTS=`` links the whole netlist instead. A model is kept in
+``$(BUILD)/syn/models/<build>/<part>/``, where the build is ``common`` for a
+part that is the same in both builds, so the minimal build reuses the model
+of ``cit_fmcu``.
 
 Runs
 ~~~~
