@@ -203,9 +203,13 @@ proc crossing_loads {pin instance} {
   return $loads
 }
 
+# Clock pins and unconstrained pins, such as the reset pins of flops here, carry no boundary.
 proc pin_slack {pin delay} {
+  if {![sta::Pin_is_top_level_port $pin] && [get_property $pin is_clock]} {
+    return "INF"
+  }
   set slack [get_property $pin [expr {$delay eq "max" ? "slack_max" : "slack_min"}]]
-  return [expr {[string is double -strict $slack] ? $slack : "INF"}]
+  return [expr {[string is double -strict $slack] && abs($slack) < 1e15 ? $slack : "INF"}]
 }
 
 # Keeps the worst pin of a boundary in a dict entry {slack pin}.
