@@ -166,7 +166,9 @@ proc leaf_pins_on {pin} {
   set iterator [$net connected_pin_iterator]
   while {[$iterator has_next]} {
     set other [$iterator next]
-    if {[sta::Pin_is_leaf $other] || [sta::Pin_is_top_level_port $other]} {
+    # Pins of a black box have no timing, and OpenSTA cannot read their properties.
+    if {[sta::Pin_is_top_level_port $other]
+        || ([sta::Pin_is_leaf $other] && [sta::Pin_liberty_port $other] ne "NULL")} {
       lappend pins $other
     }
   }
