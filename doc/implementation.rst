@@ -708,6 +708,42 @@ macros and fails on its own:
 
 The RTL is not changed here.
 
+The rotation of Q and K and the V middles added about 70% to the logic of the
+quantizer. ``make synth-part UNIT=cit_kvq`` on commit 6380299, the parent of
+the merge that brought them in (021f51d), gives the quantizer before them.
+The flow of that commit neither raised the limit on inferred memories nor
+split the multipliers and reciprocal off ``cit_kvq``, so the run read the
+``syn/`` files of commit e541185 instead, with both, and the two figures
+count the same logic.
+
+.. list-table:: ``cit_kvq`` alone, before and after the rotation and V middles
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Yosys time, memory
+   * - 6380299, before
+     - 442,667
+     - 13
+     - +1,044.7
+     - -2.0
+     - 16 min 14 s, 1.6 GB
+   * - e541185, after
+     - 756,705
+     - 17
+     - -830.4
+     - -2.0
+     - 57 min 46 s, 2.6 GB
+
+The rotation and the V middles add 314,038 cells (71%) and four macros.
+Before them the worst setup path ran inside the match unit's data queue,
+from ``u_match.u_data_queue.pop_data[267]`` through 21 cells into its
+occupancy count ``stored_q``, and the hold figure is the same RAM data pin
+arc as after them.
+
 Linked runs
 ~~~~~~~~~~~
 
