@@ -206,18 +206,22 @@ proc crossing_loads {pin instance} {
 }
 
 # Clock pins and unconstrained pins, such as the reset pins of flops here, carry no boundary.
+# Tcl reads the string INF as a number, so such a pin is marked "none".
 proc pin_slack {pin delay} {
   if {![sta::Pin_is_top_level_port $pin] && [get_property $pin is_clock]} {
-    return "INF"
+    return "none"
   }
   set slack [get_property $pin [expr {$delay eq "max" ? "slack_max" : "slack_min"}]]
-  return [expr {[string is double -strict $slack] && abs($slack) < 1e15 ? $slack : "INF"}]
+  if {![string is double -strict $slack] || abs($slack) >= 1e15} {
+    return "none"
+  }
+  return $slack
 }
 
 # Keeps the worst pin of a boundary in a dict entry {slack pin}.
 proc keep_worst {worst_name key slack pin} {
   upvar $worst_name worst
-  if {$slack eq "INF"} {
+  if {$slack eq "none"} {
     return
   }
   if {![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0]} {
