@@ -519,31 +519,41 @@ of ``cit_fmcu``.
 Runs
 ~~~~
 
-The runs below read the RTL of this release (commit 1738f7e) in the default
-build, between 19:04 and 22:00 on 21 December, one Yosys run at a time with
-``SYN_CORES=3``. The load average stayed between 13 and 35 and the free
-memory of the machine between 0 and 12 GB, so Yosys got a third to a half of
-a core, and its times below are wall clock under that load. Memory is the
-peak resident size of Yosys.
+The build folders of the earlier runs were not kept, so every part was
+synthesized again, on the RTL of commit e541185 in both builds, between
+01:15 and 02:45 on 22 December, and the runs still going then are listed under What did not finish. Each run had ``SYN_CORES=2``, and at most
+two of them ran at a time on a machine shared with layout and other
+synthesis runs, at a load average between 11 and 20. The times below are
+wall clock under that load, and the memory is the peak resident size of
+Yosys.
 
-``cit_sas`` was taken from its timing fix, commit 06904f9, which was still
-the head of that work at 21:16. Its V and K buffer writes are registered one
-cycle ahead of the arrays. The same
-commit rounds the FMCU term and the V middle products through one FP32
-package function, and that change is not in the ``cit_fmcu_dpu`` timed here,
-which is the one of this release. ``cit_sas`` of this release was timed on
-its own as well.
+Four netlists were imported (``SYN_IMPORT``) from other runs of the same
+flow, and each was timed again here as a part:
 
-Six netlists were taken from the earlier runs, because no file that they
-read has changed since and none of them uses the package values that did
-change (the 30 KV slots of 432 words, the FMCU latency of 14 and the FMCU
-and P-row structs): ``cit_fp32_mul``, ``cit_recip``, ``cit_rfu_rfe`` and
-``cit_post`` from the runs on the RTL before the rotation, ``cit_rfu`` from
-its run after the fix of its start decision, and ``cit_pquant`` from its run
-on this release's RTL before the final merge. Each was timed again here
-under the current SDC. ``cit_fmcu_dpu`` was synthesized again because its V
-middle unit changed. ``cit_dma`` was synthesized again because its address
-generator reads the slot base, which the 432-word KV slot moves.
+.. list-table:: Imported part netlists
+   :header-rows: 1
+
+   * - Part
+     - RTL
+     - Run
+   * - ``cit_dma``
+     - e541185
+     - the synthesis step of ``make pnr UNIT=cit_dma``
+   * - ``cit_cmd``, default build
+     - e541185
+     - the synthesis step of ``make gate-netlist UNIT=cit_cmd``
+   * - ``cit_post``, default build
+     - e541185
+     - ``make synth-part UNIT=cit_post`` in another build folder
+   * - ``cit_kvq``
+     - cb8f939 of branch ``wt-kvqt``, the timing fix of the quantizer on
+       e541185, with the same ports
+     - ``make synth-part UNIT=cit_kvq``
+
+The two flat runs read the same sources, configuration and parameters as a
+part run of a unit without parts. Every other netlist was synthesized here
+from e541185 (branch ``wt-synth``, whose later commits change only the flow
+scripts and documents).
 
 .. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
@@ -556,103 +566,103 @@ generator reads the slot base, which the 432-word KV slot moves.
      - Hold BC (ps)
      - Yosys time, memory
    * - ``cit_fmcu_dpu``, with ``cit_fmcu_mid``
-     - 90,166
-     - +557.4
+     - 92,569
+     - +594.1
      - +35.3
-     - +1,309.0
+     - +1,325.3
      - +30.8
-     - 38 min 53 s, 0.6 GB
+     - 8 min 29 s, 0.6 GB
    * - ``cit_fmcu``, own logic
      - 104,288
      - +1,671.7
      - +46.9
      - +1,838.8
      - +47.6
-     - 7 min 54 s, 0.4 GB
+     - 2 min 43 s, 0.4 GB
    * - ``cit_rfu_rfe``
      - 14,662
      - +908.0
      - +47.3
      - +1,575.4
      - +47.6
-     - earlier run
+     - 47 s, 0.2 GB
    * - ``cit_rfu``, own logic
      - 493,697 and 24 macros
      - +684.9
      - +70.3
      - +1,437.1
      - +19.1
-     - earlier run
+     - 11 min 15 s, 1.6 GB
    * - ``cit_fp32_mul``
      - 4,845
      - +856.5
      - +103.1
      - +1,443.8
      - +50.9
-     - earlier run
+     - 21 s, 0.2 GB
    * - ``cit_recip``
      - 24,942
      - +1,181.9
      - +90.8
      - +1,788.6
      - +48.8
-     - earlier run
+     - 1 min 48 s, 0.2 GB
    * - ``cit_post``, own logic
      - 464,629 and 8 macros
      - +950.0
      - +15.1
      - +1,407.4
      - +7.2
-     - earlier run
+     - 23 min 1 s, 1.5 GB, imported
    * - ``cit_pquant``, own logic
      - 30,290 and 8 macros
      - +1,242.5
      - +40.1
      - +1,870.5
      - +2.4
-     - earlier run
-   * - ``cit_sas`` at 06904f9
+     - 1 min 20 s, 0.3 GB
+   * - ``cit_sas``
      - 129,196 and 148 macros
      - +25.4
      - +52.3
      - +1,353.3
      - +16.6
-     - 7 min 22 s, 0.5 GB
-   * - ``cit_sas`` of this release
-     - 128,185 and 148 macros
-     - -58.2
-     - +52.3
-     - +1,376.3
-     - +25.1
-     - earlier run
+     - 1 min 35 s, 0.5 GB
    * - ``cit_core``, own logic
      - 35
      - +2,312.9
      - +107.3
      - +2,415.3
      - +50.1
-     - 4 s, 0.2 GB
+     - 2 s, 0.2 GB
    * - ``cit_gbuf``
      - 115,353 and 64 macros
      - +1,119.9
      - +67.0
      - +1,583.4
      - +7.5
-     - 7 min 30 s, 0.5 GB
+     - 1 min 47 s, 0.5 GB
    * - ``cit_dma``
-     - 31,063
-     - +1,100.5
-     - +72.8
-     - +1,308.7
+     - 31,091
+     - +1,001.1
+     - +73.1
+     - +1,261.7
      - +36.7
-     - 5 min 39 s, 0.2 GB
+     - imported
    * - ``cit_cmd``
      - 71,467
      - +117.7
      - +35.3
      - +1,096.7
      - +36.2
-     - 13 min 29 s, 0.8 GB
+     - 7 min 35 s, 0.8 GB, imported
+   * - ``cit_stmu``
+     - 148,978
+     - +695.1
+     - +58.9
+     - +1,135.7
+     - +34.4
+     - 4 min 42 s, 0.7 GB
    * - ``cit_kvq``
      - 756,705 and 17 macros
      - -830.4
@@ -660,31 +670,118 @@ generator reads the slot base, which the 432-word KV slot moves.
      - +879.4
      - -2.0
      - 57 min 46 s, 2.6 GB
+   * - ``cit_kvq``, timing fix (cb8f939)
+     - 753,792 and 17 macros
+     - +901.3
+     - +47.7
+     - +1,413.0
+     - -2.0
+     - 30 min 24 s, 2.7 GB, imported
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
      - +67.2
      - +2,443.3
      - +30.8
-     - 8 s, 0.2 GB
+     - 1 s, 0.2 GB
 
-``make synth-part UNIT=<part>`` gives each row. A part timed alone sees
-every input 500 ps after the clock edge, so its figures are the port
-budget's and not the block's. ``cit_kvq`` fails on its own (below), and so
-does ``cit_sas`` of this release, by 58.2 ps at 1,000 endpoints or more on
-the V-scale stores, as before. At 06904f9 it meets timing by 25.4 ps. Its
-worst path now runs from the P buffer read row group
-``u_issue.issue_pbuf_rd_row_group[0]`` through a single INVx1 that drives 57
-pins (280 fF, 1,810 ps) into the next-operation register
+.. list-table:: Parts of the minimal build, each timed alone
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Yosys time, memory
+   * - ``cit_rfu_rfe``
+     - 14,455
+     - +929.3
+     - +47.3
+     - +1,749.0
+     - +47.6
+     - 1 min 2 s, 0.2 GB
+   * - ``cit_rfu``, own logic
+     - 493,697 and 24 macros
+     - +684.9
+     - +70.3
+     - +1,437.1
+     - +19.1
+     - 10 min 51 s, 1.5 GB
+   * - ``cit_post``, own logic
+     - running at 02:45
+   * - ``cit_core``, own logic
+     - 35
+     - +2,312.9
+     - +107.3
+     - +2,415.3
+     - +50.1
+     - 2 s, 0.2 GB
+   * - ``cit_cmd``
+     - 60,917
+     - +126.5
+     - +35.3
+     - +1,104.1
+     - +36.2
+     - 5 min 18 s, 0.7 GB
+   * - ``cit_stmu``
+     - 64,617
+     - +677.3
+     - +58.9
+     - +1,176.5
+     - +34.9
+     - 3 min 0 s, 0.3 GB
+   * - ``cit_top``, own logic
+     - 15
+     - +2,370.8
+     - +67.2
+     - +2,443.3
+     - +30.8
+     - 4 s, 0.2 GB
+
+``make synth-part UNIT=<part>`` gives each row, with ``SYN_BUILD=minimal``
+for the second table, and the parts that are the same in both builds appear
+in the first table only. A part timed alone sees every input 500 ps after
+the clock edge, so its figures are the port budget's and not the block's.
+The first ``cit_kvq`` row is for the RTL of e541185 and the second for the
+timing fix that the linked runs read. No other part misses 2,500 ps. The
+hold figure of ``cit_kvq`` is on RAM data pins before clock-tree synthesis
+(below).
+
+``cit_sas`` keeps +25.4 ps alone. Its worst path runs from the P buffer read
+row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a single INVx1 that
+drives 57 pins (280 fF, 1,810 ps) into the next-operation register
 ``u_issue.next_op_q[106]``, three cells in all. Placement will buffer that
 net, but the path keeps only 1% of the period and must be checked again
 after placement.
 
-``cit_cmd`` keeps +117.7 ps alone, less than the +202.1 ps of the earlier
-RTL. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds into the
-performance counter ``u_regs.perf_count_q[255]`` through 31 cells. In the
-linked block that port is a flop of ``cit_dma``, which arrives well before
-the 500 ps of the budget (below).
+``cit_cmd`` keeps +117.7 ps alone in the default build and +126.5 ps in the
+minimal one. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds
+into the performance counter ``u_regs.perf_count_q[255]`` through 30 cells.
+In the linked block that port is a flop of ``cit_dma``, which arrives well
+before the 500 ps of the budget (below).
+
+``cit_fmcu_dpu`` has 2,403 cells more than in the earlier runs (90,166),
+because commit 06904f9 rounds the FMCU term and the V middle products
+through one FP32 package function. Its worst path is inside the DPU, from
+``wide_s1`` into ``part_s2``, at +594.1 ps. The own logic of ``cit_rfu`` is
+the same size in both builds, because ``HAS_SKIP`` acts in its exponent
+units.
+
+``cit_stmu`` with 30 KV slots keeps +695.1 ps in the default build, from the
+windowed traversal's query pair register
+``g_window.u_wtrav.query_pair_q[0]`` through 36 cells into its visit output
+register ``g_window.u_wtrav.out_visit[367]``. Its next paths run from the
+job port ``cmd_stmu_job`` into the drain operation register (+725.1 ps)
+and from the address generator's head product register into
+``u_agen.first_head_q`` (+733.5 ps). The drain input ``cmd_unit_drain``
+reaches the slot operation output ``stmu_gbuf_slot_op`` through 19 cells
+without a register (+746.1 ps alone). In the minimal build the windowed
+traversal and residency are absent, which leaves 64,617 cells, and the
+worst path runs from the issue stage's pending register
+``u_issue.pending[267]`` to the work output ``stmu_kvq_work`` (+677.3 ps,
+31 cells). Hold is met by +34.4 ps and +34.9 ps.
 
 ``cit_kvq`` was synthesized whole for the first time, with its multipliers
 and reciprocal as parts as the flow defines them (``make synth-part
@@ -747,17 +844,18 @@ arc as after them.
 Linked runs
 ~~~~~~~~~~~
 
-The block is about 10.3 million cells, and linking even one FMCU
-(825,608 cells) took 4.1 GB in OpenSTA. Scaled by cells the whole block would
-need about 50 GB, against 24 GB in the machine and between 0 and 12 GB free
-during these runs. ``make synth UNIT=cit_top`` therefore times the block
-with timing models, as described above: ``cit_fmcu``, ``cit_rfu`` and
-``cit_post`` are linked on their own and join ``cit_core`` as models, and
-the linked core joins ``cit_top`` as a model, four times. Paths inside a
-modelled part are timed in its own linked run only. The cell counts of the
-table include the cells inside the models.
+The block is about 10.3 million cells, and linking one FMCU (844,832 cells)
+took 4.1 GB in OpenSTA. Scaled by cells the whole block would need about
+50 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
+times the block with timing models, as described above: ``cit_fmcu``,
+``cit_rfu`` and ``cit_post`` are linked on their own and join ``cit_core``
+as models, and the linked core joins ``cit_top`` as a model, four times.
+Paths inside a modelled part are timed in its own linked run only. The cell
+counts include the cells inside the models. The times include writing the
+models, which took most of the ``cit_fmcu``, ``cit_rfu`` and ``cit_post``
+runs.
 
-.. list-table:: Linked runs, default build
+.. list-table:: Linked runs
    :header-rows: 1
 
    * - Run
@@ -767,212 +865,343 @@ table include the cells inside the models.
      - Setup BC (ps)
      - Hold BC (ps)
      - OpenSTA time, memory
-   * - ``make synth UNIT=cit_fmcu``, eight DPUs
-     - 825,608
-     - +847.9
+   * - ``make synth UNIT=cit_fmcu``, eight DPUs, both builds
+     - 844,832
+     - +935.1
      - +46.9
-     - +1,710.3
+     - +1,752.7
      - +30.8
-     - 18 min, 4.1 GB
+     - 7 min 53 s, 4.1 GB
    * - ``make synth UNIT=cit_rfu``, 17 exponent units
      - 742,934 and 24 macros
      - +684.9
      - +48.9
      - +1,437.1
      - -1.3
-     - 40 min 42 s, 3.8 GB
+     - 9 min 50 s, 3.8 GB
+   * - ``make synth UNIT=cit_rfu SYN_BUILD=minimal``
+     - running at 02:45
+     -
+     -
+     -
+     -
+     -
    * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
-     - 679,207 and 8 macros
-     - +170.2
-     - +15.1
-     - +1,407.4
-     - +7.2
-     - 61 min, 3.5 GB
+     - running at 02:45
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_post SYN_BUILD=minimal``
+     - running at 02:45
+     -
+     -
+     -
+     -
+     -
    * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
-     - 2,514,554 and 188 macros
+     - running at 02:45
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
+     - running at 02:45
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_top``, four core models
+     - running at 02:45
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal``, four core models
+     - running at 02:45
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_core SYN_LINK_OPEN="cit_fmcu cit_rfu cit_post"``, both builds
+     - 266,808 and 156 macros
      - +25.4
-     - +47.7
-     - +1,306.9
+     - +58.5
+     - +1,570.9
      - +2.4
-     - 8 min 10 s, 1.6 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``, four
-       core models
-     - 10,276,107 and 816 macros
-     - +156.6
+     - 1 min 24 s, 1.4 GB
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_core cit_kvq"``
+     - 366,900 and 64 macros
+     - +453.8
      - +48.3
-     - +1,369.5
+     - +1,531.7
      - +7.5
-     - 4 min 8 s, 1.3 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``, four core models
-     - 11,259,240 and 833 macros
-     - -830.4
+     - 52 s, 1.9 GB
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal SYN_LINK_OPEN=cit_core``
+     - 1,252,209 and 81 macros
+     - +296.7
      - +47.7
-     - +879.4
+     - +1,450.2
      - -2.0
-     - stopped at 21:57, after its summary
-
-The times include writing the models, which took most of the ``cit_rfu``
-and ``cit_post`` runs.
+     - 7 min 6 s, 5.8 GB
 
 The FMCU's worst path is inside each DPU, from the stage control register
-(``u_dpu/control_q``) through 36 cells into the first stage of an adder of
-the group terms (``u_first_b.magnitude_s1[25]``), at +847.9 ps. The QK/PV
-operand select into the first stage of the 8 x 128 lanes keeps more than
-that. With the 500 ps input budget it keeps +1,671.7 ps in the part alone
-(``sas_fmcu_beat_valid`` into ``g_dpu[0].narrow_s1``, nine cells), and
-linked in the core the worst path from ``cit_sas`` into the FMCU model keeps
-+2,000.3 ps at WC and +60.7 ps of hold at BC.
+(``u_dpu/control_q[23]``) through 32 cells into the first stage of an adder
+of the group terms (``u_first_a.magnitude_s1[26]``), at +935.1 ps. The
+QK/PV operand select into the first stage of the 8 x 128 lanes keeps more
+than that, +1,671.7 ps in the part alone with the 500 ps input budget.
 
 The ``cit_rfu`` hold figure is the path that no part run saw: the output
 register of the rescale path's exponent unit (``u_rescale.u_exponent_unit``)
 drives the data pins of the rescale RAM ``u_r_ram`` directly, and with an
 ideal clock its clock-to-output delay at BC is 1.3 ps short of the 50 ps
 hold time of the ``fakeregfile_64x64`` Liberty arcs. This is left to the
-hold repair after clock-tree synthesis and is not changed in RTL. In
-``cit_post`` the worst path still runs from the header pipeline
-(``header_pipe[0][246]``) into the first stage of all 16 quantizer
-multipliers and keeps +170.2 ps.
+hold repair after clock-tree synthesis and is not changed in RTL. Its worst
+setup path runs from ``prep_buf_q`` through 17 cells into the read address
+of the ``u_l_ram`` macros (+684.9 ps), as in the part alone.
 
-The core meets timing with ``cit_sas`` at 06904f9. Its ten worst setup
-endpoints at WC are the ``cit_sas`` paths of the part alone, into
-``u_issue.next_op_q[106:109]`` (+25.4 ps to +38.8 ps), ``load_row_s1`` and
-``u_qbuf.row_in_word_s1`` (+47.3 ps to +223.9 ps). Its ten worst hold
-endpoints at BC are the data pins of the ``u_wait_data`` RAM of
-``cit_pquant`` (+2.4 ps), as in the part alone.
+Before the cores were linked, ``cit_top`` was linked with them left open,
+and in the default build with ``cit_kvq`` open as well. No path into or out
+of an open part is timed there. The worst setup paths of both runs are
+inside ``cit_cmd``, in the 64-bit adds of the performance counters: from
+``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q[127]``
+through 30 cells (+453.8 ps, default build), and from the job tracker's
+``u_track.live_q[0]`` into ``u_regs.perf_count_q[63]`` through 35 cells
+(+296.7 ps, minimal build). Alone, ``cit_cmd`` keeps +117.7 ps and
++126.5 ps on paths from its input ports, which the budget puts 500 ps into
+the cycle and which in the block are flops of ``cit_dma`` (+517.0 ps and
++525.9 ps there). Linked, the counter paths also see the loads of the
+outputs that share their first cells, and keep less than the part alone
+showed for them. With ``cit_kvq`` linked the worst hold paths are its own
+(-2.0 ps at BC on the data pins of ``u_match.u_data_queue.u_ram``).
 
-``cit_kvq`` finished too late for the first top-level link, so the block was
-first linked with ``cit_kvq`` and ``cit_stmu`` left open
-(``SYN_LINK_OPEN="cit_kvq cit_stmu"``), and no path into or out of them is
-timed there. With the four core models no setup endpoint fails at WC. The
-ten worst setup endpoints are the zero threshold inputs of the four cores,
-from the register ``u_cmd/u_regs.cmd_core_zero_threshold`` (+156.6 ps for
-bit 11, +212.7 ps for bit 15 and +273.4 ps for bit 2). Inside each core that
-input fans out to the 17 exponent units of ``cit_rfu``, so the model's setup
-time on the pin is most of the path. It must be checked after placement. The
-ten worst hold endpoints at BC are the bank macro addresses of ``cit_gbuf``
-(+7.5 ps), as in the part alone. The core's own worst paths are those of the
-core run above.
+.. list-table:: Cells of ``cit_top``, minimal build, cores open
+   :header-rows: 1
 
-Linked again with ``cit_kvq`` (``SYN_LINK_OPEN=cit_stmu``), the block's
-worst setup and hold paths are those of ``cit_kvq`` alone (-830.4 ps at WC,
--2.0 ps at BC). By 21:53 that run had given its summary and the first
-crossings of ``cit_kvq``: its packer's write queue into the crossbar queue
-of ``cit_gbuf`` keeps +1,179.6 ps, and the crossbar ready into the
-quantizer's decrement queue +1,799.1 ps. Its ten worst paths and the other
-crossings were not read before the deadline.
+   * - Unit
+     - Instances
+     - Cells each
+     - Macros each
+     - Cells in all
+   * - ``cit_gbuf``
+     - 1
+     - 115,353
+     - 64
+     - 115,353
+   * - ``cit_fp32_mul`` in ``cit_kvq``
+     - 21
+     - 4,845
+     - 0
+     - 101,745
+   * - ``cit_recip`` in ``cit_kvq``
+     - 5
+     - 24,942
+     - 0
+     - 124,710
+   * - ``cit_kvq``
+     - 1
+     - 753,766
+     - 17
+     - 753,766
+   * - ``cit_stmu``
+     - 1
+     - 64,617
+     - 0
+     - 64,617
+   * - ``cit_dma``
+     - 1
+     - 31,091
+     - 0
+     - 31,091
+   * - ``cit_cmd``
+     - 1
+     - 60,917
+     - 0
+     - 60,917
+   * - ``cit_top``, own logic
+     - 1
+     - 10
+     - 0
+     - 10
+   * - total
+     -
+     -
+     - 81
+     - 1,252,209
 
-The paths between units that no part run saw:
+.. list-table:: Ten worst setup at WC, minimal build, cores open
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - +296.7
+     - 35
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[63]``
+   * - +312.5
+     - 33
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[127]``
+   * - +331.7
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[62]``
+   * - +347.8
+     - 32
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[126]``
+   * - +371.8
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[61]``
+   * - +385.4
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[125]``
+   * - +386.4
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[60]``
+   * - +425.5
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[124]``
+   * - +426.3
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[59]``
+   * - +440.1
+     - 30
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[123]``
+
+.. list-table:: Ten worst hold at BC, minimal build, cores open
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[256]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[0]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[266]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[10]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[257]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[1]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[261]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[5]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[262]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[6]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[263]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[7]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[264]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[8]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[265]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[9]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.u_round.out_lanes[15]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[15]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.u_round.out_lanes[31]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[31]``
+
+The paths between units that no part run saw, as the ``BETWEEN`` lines give
+them. Each figure is the worst over the pins of that boundary, and the run
+is the one named in the last column.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Setup WC (ps)
-     - Hold BC (ps)
+     - Setup (ps)
+     - Hold (ps)
      - Run
-   * - the QK/PV operand select of ``cit_fmcu`` into the first stage of the 8 x
-       128 lanes
-     - +1,671.7 alone with the 500 ps input budget, and the worst path of the
-       linked FMCU (+847.9) lies inside a DPU
-     - +38.7 (``width_s1`` into a DPU's control register)
+   * - ``cit_fmcu`` into its DPUs (the QK/PV operands ``wide_s1``)
+     - +993.4, the path then ends inside the DPU
+     - +38.7
      - ``make synth UNIT=cit_fmcu``
-   * - ``cit_sas`` operands into ``cit_fmcu`` (``sas_fmcu_beat``)
-     - +2,000.3
-     - +60.7
-     - ``make synth UNIT=cit_core``
-   * - ``cit_sas`` into ``cit_rfu`` (``sas_rfu_oprev``)
-     - +2,148.1
-     - +62.9
-     - same
-   * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
-       address)
-     - +1,296.1
-     - +113.7 (``rfu_sas_score_credit``)
-     - same
-   * - FMCU results into ``cit_rfu``
-     - +1,195.8
-     - +117.7
-     - same
-   * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
-     - +1,896.5 and +1,345.3
-     - +121.2 and +50.3
-     - same
-   * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
-     - +1,205.9
-     - +36.7
-     - same
-   * - ``cit_post`` block ready into ``cit_sas``
-     - +2,093.3
-     - +118.1
-     - same
-   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
-       (``gbuf_core_rdata``)
-     - at least +2,002.3, the worst path from ``cit_gbuf`` into the core models
-       (``gbuf_core_dec_ready``)
-     - +42.2
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``
-   * - the zero threshold register of ``cit_cmd`` into the four cores
-     - +156.6, the worst path of the block
-     - +73.7 or more
-     - same
-   * - the cores' decrements into the slot allocator of ``cit_gbuf``
-     - +1,484.0
-     - +169.0
-     - same
-   * - the cores' write beats into ``cit_dma``
-     - +1,307.3
-     - +59.0 or more
-     - same
+   * - the drain bits of ``cit_cmd`` into ``cit_stmu`` and on to the slot
+       allocator of ``cit_gbuf`` without a register in ``cit_stmu``
+     - +891.0
+     - +48.7
+     - ``make synth UNIT=cit_top SYN_BUILD=minimal SYN_LINK_OPEN=cit_core``
    * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
-     - +517.0
+     - +525.9
      - +50.9
      - same
-   * - ``cit_gbuf`` ready into ``cit_dma``
-     - +1,900.8
-     - +60.7
+   * - ``cit_stmu`` work items into ``cit_kvq``
+     - +1,107.3
+     - +74.3
      - same
-   * - ``cit_stmu`` address pipeline into ``cit_gbuf`` and ``cit_dma``
-     - not timed, ``cit_stmu`` was not synthesized on this RTL
-     - not timed
-     - none
+   * - ``cit_kvq`` done sequence into ``cit_stmu``
+     - +951.8
+     - +57.2
+     - same
    * - ``cit_kvq`` packer writes into the crossbar queue of ``cit_gbuf``
-     - +1,179.6
-     - not read
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
-   * - ``cit_gbuf`` ready into the decrement queue of ``cit_kvq``
-     - +1,799.1
-     - not read
+     - +1,229.1
+     - +84.7
+     - same
+   * - ``cit_gbuf`` ready into ``cit_kvq``
+     - +1,778.1
+     - +54.5
+     - same
+   * - the landing queue of ``cit_dma`` into ``cit_kvq`` and ``cit_gbuf``
+     - +1,874.5 and +1,856.9
+     - +76.3 and +76.5
+     - same
+   * - ``cit_gbuf`` ready into ``cit_dma``
+     - +1,849.6
+     - +77.9
+     - same
+   * - ``cit_stmu`` requests into ``cit_dma``
+     - +1,885.1
+     - +66.3
+     - same
+   * - ``cit_gbuf`` grants into ``cit_stmu``
+     - +1,488.0
+     - +54.9
+     - same
+   * - the ``cit_kvq`` error flags into ``cit_cmd``
+     - +2,287.9
+     - +56.8
      - same
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-One Yosys run at a time was allowed, and under this load the DPU alone took
-39 minutes. The following were not run or did not finish by 22:00:
-
 .. list-table::
    :header-rows: 1
 
-   * - Part or run
+   * - Run
      - State
-   * - ``cit_stmu`` at 30 KV slots, both builds
-     - not run, so the top-level link leaves it open and its address
-       pipeline into ``cit_gbuf`` and ``cit_dma`` is not timed
-   * - every part of the minimal build (``cit_rfu_rfe``, ``cit_rfu``,
-       ``cit_post``, ``cit_cmd``, ``cit_stmu``, ``cit_core``, ``cit_top``)
-     - not run, so ``make synth UNIT=cit_top SYN_BUILD=minimal`` has not run
-   * - ``make synth UNIT=cit_top`` with no part left open
-     - not run, because ``cit_stmu`` is missing
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
-     - stopped at the deadline (21:57) while it searched the crossings,
-       after its summary and the crossings of ``cit_gbuf`` and of the
-       multipliers and reciprocals, so its ten worst paths, the
-       ``BETWEEN`` lines and its failing endpoints were not written
-   * - ``make place UNIT=cit_gbuf`` on the current RTL
-     - stopped after 90 minutes, 55 of them in timing-driven global
-       placement (overflow 0.30), to free its 4.3 GB for the linked runs when
-       the free memory of the machine was at 3 GB
-
+   * - the default and minimal links of ``cit_post``, ``cit_core`` and
+       ``cit_top`` and the minimal link of ``cit_rfu``
+     - running at 02:45
 Global buffer
 ~~~~~~~~~~~~~
 

@@ -91,11 +91,12 @@ listed under Known issues.
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
-| `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 90,166 with `cit_fmcu_mid`, +557.4 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
+| `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 92,569 with `cit_fmcu_mid` and the shared FP32 product rounding, +594.1 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
 | `cit_gbuf` (banks, crossbar with request queues, registered alloc ready, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,119.9 ps setup at WC, +67.0 ps hold at BC, 115,353 cells, 64 macros | `make synth-part UNIT=cit_gbuf` |
 | `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -482.0 ps setup at WC (missed, 4 endpoints) with the crossbar's request queues, on the slot allocator's decrement inputs (`core_gbuf_dec`, `kvq_gbuf_dec`) through the count update into the registered allocation ready; +9.9 ps hold at BC, 204,594 cells and 64 macros after placement. The old crossbar gave -81.2 ps on its arbitration | `make place UNIT=cit_gbuf` |
-| `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, 71,467 cells; `cit_dma` +1,100.5 / +72.8 ps, 31,063 cells | `make synth-part UNIT=...` |
+| `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, +36.2 ps hold at BC, 71,467 cells (minimal build +126.5 / +36.2 ps, 60,917 cells); `cit_dma` with its reset fixes +1,001.1 / +36.7 ps, 31,091 cells | `make synth-part UNIT=...`, `SYN_BUILD=minimal` |
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
+| `cit_stmu` after synthesis, 30 KV slots | no negative slack at 2,500 ps | +695.1 ps setup at WC, +34.4 ps hold at BC, 148,978 cells; minimal build +677.3 / +34.9 ps, 64,617 cells | `make synth-part UNIT=cit_stmu`, `SYN_BUILD=minimal` |
 | `cit_kvq` after synthesis, first whole run | no negative slack at 2,500 ps | -830.4 ps setup at WC (missed, 73 endpoints in the rotation's row exponent and the lane subtractors), -2.0 ps hold at BC on RAM data pins before clock-tree synthesis, 756,705 cells and 17 macros | `make synth-part UNIT=cit_kvq` |
 | `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +847.9 / +30.8 ps (825,608 cells), `cit_rfu` +684.9 / -1.3 ps (742,934 cells, the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells) | `make synth UNIT=...` |
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,514,554 cells and 188 macros | `make synth UNIT=cit_core` |
