@@ -503,9 +503,9 @@ The timing is taken before placement, and three things follow from that:
   ``CORE_ID`` of ``cit_core``, which its logic does not use.
 
 The whole netlist does not fit in the memory of these machines. A linked
-core is 2.5 million cells and the block 10.3 million, and
-``make synth UNIT=cit_fmcu`` (825,608 cells) already peaked at 4.1 GB in
-OpenSTA, so the block would need about 50 GB against the 24 GB of the
+core is 2.5 million cells and the block 11.5 million, and
+``make synth UNIT=cit_fmcu`` (844,832 cells) already peaked at 4.1 GB in
+OpenSTA, so the block would need about 55 GB against the 24 GB of the
 machine. ``make synth UNIT=cit_top`` therefore links and times one core on
 its own (``make synth UNIT=cit_core``), writes a timing model of the core's
 ports at each corner with ``write_timing_model``, and times ``cit_top`` with
@@ -521,7 +521,7 @@ Runs
 
 The build folders of the earlier runs were not kept, so every part was
 synthesized again, on the RTL of commit e541185 in both builds, between
-01:15 and 02:45 on 22 December, and the runs still going then are listed under What did not finish. Each run had ``SYN_CORES=2``, and at most
+01:15 and 02:50 on 22 December, and the runs still going then are listed under What did not finish. Each run had ``SYN_CORES=2``, and at most
 two of them ran at a time on a machine shared with layout and other
 synthesis runs, at a load average between 11 and 20. The times below are
 wall clock under that load, and the memory is the peak resident size of
@@ -710,7 +710,12 @@ scripts and documents).
      - +19.1
      - 10 min 51 s, 1.5 GB
    * - ``cit_post``, own logic
-     - running at 02:45
+     - 406,808 and 8 macros
+     - +1,303.2
+     - +15.1
+     - +1,405.5
+     - +7.2
+     - 25 min 8 s, 1.3 GB
    * - ``cit_core``, own logic
      - 35
      - +2,312.9
@@ -844,9 +849,9 @@ arc as after them.
 Linked runs
 ~~~~~~~~~~~
 
-The block is about 10.3 million cells, and linking one FMCU (844,832 cells)
+The block is about 11.5 million cells, and linking one FMCU (844,832 cells)
 took 4.1 GB in OpenSTA. Scaled by cells the whole block would need about
-50 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
+55 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
 times the block with timing models, as described above: ``cit_fmcu``,
 ``cit_rfu`` and ``cit_post`` are linked on their own and join ``cit_core``
 as models, and the linked core joins ``cit_top`` as a model, four times.
@@ -880,49 +885,49 @@ runs.
      - -1.3
      - 9 min 50 s, 3.8 GB
    * - ``make synth UNIT=cit_rfu SYN_BUILD=minimal``
-     - running at 02:45
-     -
-     -
-     -
-     -
-     -
+     - 739,415 and 24 macros
+     - +684.9
+     - +48.9
+     - +1,437.1
+     - -1.3
+     - 7 min 47 s, 3.8 GB
    * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
-     - running at 02:45
-     -
-     -
-     -
-     -
-     -
+     - 679,207 and 8 macros
+     - +170.2
+     - +15.1
+     - +1,407.4
+     - +7.2
+     - 18 min 49 s, 3.5 GB
    * - ``make synth UNIT=cit_post SYN_BUILD=minimal``
-     - running at 02:45
+     - not finished
      -
      -
      -
      -
      -
    * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
-     - running at 02:45
-     -
-     -
-     -
-     -
-     -
+     - 2,533,778 and 188 macros
+     - +25.4
+     - +47.7
+     - +1,306.9
+     - +2.4
+     - 1 min 56 s, 1.5 GB
    * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
-     - running at 02:45
+     - not finished
      -
      -
      -
      -
      -
    * - ``make synth UNIT=cit_top``, four core models
-     - running at 02:45
-     -
-     -
-     -
-     -
-     -
+     - 11,482,228 and 833 macros
+     - +156.6
+     - +47.7
+     - +1,369.5
+     - -2.0
+     - 5 min 15 s, 6.3 GB
    * - ``make synth UNIT=cit_top SYN_BUILD=minimal``, four core models
-     - running at 02:45
+     - not finished
      -
      -
      -
@@ -956,133 +961,157 @@ of the group terms (``u_first_a.magnitude_s1[26]``), at +935.1 ps. The
 QK/PV operand select into the first stage of the 8 x 128 lanes keeps more
 than that, +1,671.7 ps in the part alone with the 500 ps input budget.
 
-The ``cit_rfu`` hold figure is the path that no part run saw: the output
-register of the rescale path's exponent unit (``u_rescale.u_exponent_unit``)
-drives the data pins of the rescale RAM ``u_r_ram`` directly, and with an
-ideal clock its clock-to-output delay at BC is 1.3 ps short of the 50 ps
-hold time of the ``fakeregfile_64x64`` Liberty arcs. This is left to the
-hold repair after clock-tree synthesis and is not changed in RTL. Its worst
-setup path runs from ``prep_buf_q`` through 17 cells into the read address
-of the ``u_l_ram`` macros (+684.9 ps), as in the part alone.
+The ``cit_rfu`` hold figure, in both builds, is the path that no part run
+saw: the output register of the rescale path's exponent unit
+(``u_rescale.u_exponent_unit``) drives the data pins of the rescale RAM
+``u_r_ram`` directly, and with an ideal clock its clock-to-output delay at
+BC is 1.3 ps short of the 50 ps hold time of the ``fakeregfile_64x64``
+Liberty arcs. This is left to the hold repair after clock-tree synthesis and
+is not changed in RTL. Its worst setup path runs from ``prep_buf_q`` through
+17 cells into the read address of the ``u_l_ram`` macros (+684.9 ps), as in
+the part alone. In ``cit_post`` the worst path still runs from the header
+pipeline (``header_pipe[0][246]``) through 38 cells into the first stage of
+all 16 quantizer multipliers and keeps +170.2 ps. 
 
-Before the cores were linked, ``cit_top`` was linked with them left open,
-and in the default build with ``cit_kvq`` open as well. No path into or out
-of an open part is timed there. The worst setup paths of both runs are
-inside ``cit_cmd``, in the 64-bit adds of the performance counters: from
-``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q[127]``
-through 30 cells (+453.8 ps, default build), and from the job tracker's
-``u_track.live_q[0]`` into ``u_regs.perf_count_q[63]`` through 35 cells
-(+296.7 ps, minimal build). Alone, ``cit_cmd`` keeps +117.7 ps and
-+126.5 ps on paths from its input ports, which the budget puts 500 ps into
-the cycle and which in the block are flops of ``cit_dma`` (+517.0 ps and
-+525.9 ps there). Linked, the counter paths also see the loads of the
-outputs that share their first cells, and keep less than the part alone
-showed for them. With ``cit_kvq`` linked the worst hold paths are its own
-(-2.0 ps at BC on the data pins of ``u_match.u_data_queue.u_ram``).
+The core meets timing in both builds. Its ten worst setup endpoints at WC
+are the ``cit_sas`` paths of the part alone, into
+``u_issue.next_op_q[106:109]`` (+25.4 ps to +38.8 ps), ``load_row_s1`` and
+``u_qbuf.row_in_word_s1`` (+47.3 ps to +223.9 ps). Its ten worst hold
+endpoints at BC are the data pins of the ``u_wait_data`` RAM of
+``cit_pquant`` (+2.4 ps), as in the part alone.
 
-.. list-table:: Cells of ``cit_top``, minimal build, cores open
+Linked with nothing open, the default build has 11,482,228 cells and 833
+macros. No setup endpoint fails at WC, and the worst path is the zero
+threshold register of ``cit_cmd`` (``u_regs.cmd_core_zero_threshold``) into
+the four core models, at +156.6 ps for bit 11, +212.7 ps for bit 15 and
++273.4 ps for bit 2. Inside each core that input fans out to the 17
+exponent units of ``cit_rfu``, so the model's setup time on the pin holds
+most of the path, and the one level counted is the cell ahead of the model.
+It must be checked after placement. Hold at BC misses by 2.0 ps at the data
+pins of the match unit's data queue RAM in ``cit_kvq``
+(``u_match.u_data_queue.u_ram``), the same arc as in the part alone, which is
+left to hold repair after clock-tree synthesis. The minimal build was still being linked at 02:50.
+
+.. list-table:: Cells of ``cit_top``, each build
    :header-rows: 1
 
    * - Unit
      - Instances
-     - Cells each
+     - Cells each, default
+     - Cells each, minimal
      - Macros each
-     - Cells in all
+   * - ``cit_core``, timing model
+     - 4
+     - 2,533,778
+     - not linked
+     - 188
    * - ``cit_gbuf``
      - 1
      - 115,353
+     - not linked
      - 64
-     - 115,353
+   * - ``cit_kvq``, own logic
+     - 1
+     - 753,766
+     - not linked
+     - 17
    * - ``cit_fp32_mul`` in ``cit_kvq``
      - 21
      - 4,845
+     - not linked
      - 0
-     - 101,745
    * - ``cit_recip`` in ``cit_kvq``
      - 5
      - 24,942
+     - not linked
      - 0
-     - 124,710
-   * - ``cit_kvq``
-     - 1
-     - 753,766
-     - 17
-     - 753,766
    * - ``cit_stmu``
      - 1
-     - 64,617
+     - 148,978
+     - not linked
      - 0
-     - 64,617
    * - ``cit_dma``
      - 1
      - 31,091
+     - not linked
      - 0
-     - 31,091
    * - ``cit_cmd``
      - 1
-     - 60,917
+     - 71,467
+     - not linked
      - 0
-     - 60,917
    * - ``cit_top``, own logic
      - 1
-     - 10
+     - 6
+     - not linked
      - 0
-     - 10
-   * - total
+   * - ``cit_top``, in all
      -
-     -
-     - 81
-     - 1,252,209
+     - 11,482,228
+     - not linked
+     - 833
 
-.. list-table:: Ten worst setup at WC, minimal build, cores open
+A core is 2,533,778 cells and 188 macros in the default build and
+not yet linked in the minimal one, with its FMCU, RFU and Post. The
+multipliers and reciprocals of ``cit_kvq`` are its parts and are counted
+beside it. The own logic of ``cit_top`` counts 6 cells here and 15 in its
+part run, where the six unit instances are black boxes that the count
+includes.
+
+In the path tables below a timing model is one level, and a path that ends
+at a model input counts only the cells ahead of it. The startpoint is the
+output pin of the launching flop, or the model pin where a path leaves a
+core. Flop names lose the cell suffix that Yosys adds.
+
+.. list-table:: Ten worst setup endpoints at WC, default build
    :header-rows: 1
 
    * - Slack (ps)
      - Levels
      - Startpoint
      - Endpoint
-   * - +296.7
-     - 35
-     - ``u_cmd/u_track.live_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[63]``
-   * - +312.5
-     - 33
-     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[127]``
-   * - +331.7
-     - 34
-     - ``u_cmd/u_track.live_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[62]``
-   * - +347.8
-     - 32
-     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[126]``
-   * - +371.8
-     - 34
-     - ``u_cmd/u_track.live_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[61]``
-   * - +385.4
-     - 31
-     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[125]``
-   * - +386.4
-     - 33
-     - ``u_cmd/u_track.live_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[60]``
-   * - +425.5
-     - 31
-     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[124]``
-   * - +426.3
-     - 33
-     - ``u_cmd/u_track.live_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[59]``
-   * - +440.1
-     - 30
-     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
-     - ``u_cmd/u_regs.perf_count_q[123]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[2].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[3].u_core/cmd_core_zero_threshold[11]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[2].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[3].u_core/cmd_core_zero_threshold[15]``
+   * - +273.4
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[2]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[2]``
+   * - +273.4
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[2]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[2]``
 
-.. list-table:: Ten worst hold at BC, minimal build, cores open
+.. list-table:: Ten worst hold endpoints at BC, default build
    :header-rows: 1
 
    * - Slack (ps)
@@ -1130,9 +1159,26 @@ showed for them. With ``cit_kvq`` linked the worst hold paths are its own
      - ``u_kvq/u_rotate.u_round.out_lanes[31]``
      - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[31]``
 
-The paths between units that no part run saw, as the ``BETWEEN`` lines give
-them. Each figure is the worst over the pins of that boundary, and the run
-is the one named in the last column.
+Before the cores were linked, ``cit_top`` was linked with them left open,
+and in the default build with ``cit_kvq`` open as well (the last rows of
+the table of linked runs). No path into or out of an open part is timed
+there. The worst setup paths of both runs are inside ``cit_cmd``, in the
+64-bit adds of the performance counters: from
+``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q[127]``
+through 30 cells (+453.8 ps, default build), and from the job tracker's
+``u_track.live_q[0]`` into ``u_regs.perf_count_q[63]`` through 35 cells
+(+296.7 ps, minimal build). Alone, the ten worst paths of ``cit_cmd`` start
+at its input ports, which the budget puts 500 ps into the cycle. In the
+block those ports are flops of ``cit_dma`` (+517.0 ps and +525.9 ps there),
+so the counter paths from the unit's own registers come first. They keep
+less than a fifth of the period before placement and must be checked after
+it.
+
+The paths between units that no part run saw, as the ``BETWEEN`` lines of
+the default build give them. Each figure is the worst over the pins of
+that boundary at both corners. A path can start in a third unit when the
+driving unit passes a signal on without a register, as the drain bits of
+``cit_cmd`` do through ``cit_stmu`` and ``cit_dma``.
 
 .. list-table::
    :header-rows: 1
@@ -1142,66 +1188,133 @@ is the one named in the last column.
      - Hold (ps)
      - Run
    * - ``cit_fmcu`` into its DPUs (the QK/PV operands ``wide_s1``)
-     - +993.4, the path then ends inside the DPU
+     - +993.4, and the path ends inside the DPU
      - +38.7
      - ``make synth UNIT=cit_fmcu``
-   * - the drain bits of ``cit_cmd`` into ``cit_stmu`` and on to the slot
-       allocator of ``cit_gbuf`` without a register in ``cit_stmu``
-     - +891.0
+   * - ``cit_sas`` operands into ``cit_fmcu`` (``sas_fmcu_beat``)
+     - +2,000.3
+     - +60.7
+     - ``make synth UNIT=cit_core``
+   * - ``cit_sas`` into ``cit_rfu`` (``sas_rfu_oprev``)
+     - +2,148.1
+     - +62.9
+     - same
+   * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
+       address)
+     - +1,296.1
+     - +113.7 (``rfu_sas_score_credit``)
+     - same
+   * - FMCU results into ``cit_rfu``
+     - +1,195.8
+     - +117.7
+     - same
+   * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
+     - +1,896.5 and +1,345.3
+     - +121.2 and +50.3
+     - same
+   * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
+     - +1,205.9
+     - +36.7
+     - same
+   * - ``cit_post`` block ready into ``cit_sas``
+     - +2,093.3
+     - +118.1
+     - same
+   * - the drain bits at the core's ports, through its own logic, into
+       ``cit_post`` and ``cit_sas``
+     - +1,158.4 and +1,471.5, with the 500 ps input budget
+     - +101.9 and +96.1
+     - same
+   * - the zero threshold register of ``cit_cmd`` into the four cores
+     - +156.6, the worst path of the block
+     - +85.0 for any ``cit_cmd`` path into a core
+     - ``make synth UNIT=cit_top``
+   * - the drain bits of ``cit_cmd`` into ``cit_stmu``, and through it into
+       the slot allocator of ``cit_gbuf``
+     - +670.1
      - +48.7
-     - ``make synth UNIT=cit_top SYN_BUILD=minimal SYN_LINK_OPEN=cit_core``
+     - same
    * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
-     - +525.9
+     - +517.0
      - +50.9
      - same
-   * - ``cit_stmu`` work items into ``cit_kvq``
-     - +1,107.3
-     - +74.3
-     - same
    * - ``cit_kvq`` done sequence into ``cit_stmu``
-     - +951.8
+     - +913.4
      - +57.2
      - same
+   * - the cores into ``cit_stmu`` (drained flags, post ready)
+     - +1,053.1
+     - +242.5
+     - same
+   * - ``cit_dma`` address generator into ``cit_stmu``
+     - +1,111.0
+     - +94.6
+     - same
    * - ``cit_kvq`` packer writes into the crossbar queue of ``cit_gbuf``
-     - +1,229.1
+     - +1,228.5
      - +84.7
      - same
-   * - ``cit_gbuf`` ready into ``cit_kvq``
-     - +1,778.1
-     - +54.5
+   * - ``cit_cmd`` into ``cit_dma`` and ``cit_kvq``, the worst setup paths
+       through the drain bits
+     - +1,212.8 and +1,463.0
+     - +62.5 and +99.4
      - same
-   * - the landing queue of ``cit_dma`` into ``cit_kvq`` and ``cit_gbuf``
-     - +1,874.5 and +1,856.9
-     - +76.3 and +76.5
-     - same
-   * - ``cit_gbuf`` ready into ``cit_dma``
-     - +1,849.6
-     - +77.9
-     - same
-   * - ``cit_stmu`` requests into ``cit_dma``
-     - +1,885.1
-     - +66.3
+   * - the cores' write beats into ``cit_dma``
+     - +1,335.4
+     - +309.0
      - same
    * - ``cit_gbuf`` grants into ``cit_stmu``
-     - +1,488.0
+     - +1,392.0
      - +54.9
      - same
-   * - the ``cit_kvq`` error flags into ``cit_cmd``
-     - +2,287.9
-     - +56.8
+   * - the cores' decrements into the slot allocator of ``cit_gbuf``
+     - +1,484.0
+     - +169.0
+     - same
+   * - ``cit_stmu`` into ``cit_kvq``
+     - +1,627.9
+     - +74.3
+     - same
+   * - ``cit_stmu`` into ``cit_cmd``
+     - +1,643.3
+     - +44.7
+     - same
+   * - ``cit_dma`` write ready into the cores
+     - +1,706.2
+     - +84.7
+     - same
+   * - ``cit_gbuf`` ready into ``cit_kvq`` and ``cit_dma``
+     - +1,778.1 and +1,849.6
+     - +54.5 and +77.9
+     - same
+   * - the landing queue of ``cit_dma`` into ``cit_kvq`` and ``cit_gbuf``
+     - +1,874.5 and +1,743.9
+     - +76.3 and +76.5
+     - same
+   * - ``cit_stmu`` requests into ``cit_dma``
+     - +1,885.3
+     - +67.9
+     - same
+   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
+       (``gbuf_core_rdata``)
+     - at least +1,983.0, the worst path from ``cit_gbuf`` into the core
+       models (``gbuf_core_dec_ready``)
+     - +42.2
+     - same
+   * - ``cit_stmu`` posts into the cores
+     - +1,991.1
+     - +46.3
+     - same
+   * - the error flags of ``cit_kvq`` into ``cit_cmd``
+     - +2,288.7
+     - +57.0
      - same
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+The minimal links of ``cit_post``, ``cit_core`` and ``cit_top`` were still running at 02:50.
 
-   * - Run
-     - State
-   * - the default and minimal links of ``cit_post``, ``cit_core`` and
-       ``cit_top`` and the minimal link of ``cit_rfu``
-     - running at 02:45
 Global buffer
 ~~~~~~~~~~~~~
 

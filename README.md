@@ -71,9 +71,8 @@ Every figure below was measured in simulation or in the flow on this
 repository, with the make target named beside it.
 
 This is not yet release 1.0. `cit_kvq` misses timing by 830.4 ps and the placed
-global buffer by 482.0 ps, the layout of most units and the synthesis of
-`cit_stmu` and of the minimal build are open, and the missed targets are
-listed under Known issues.
+global buffer by 482.0 ps, and the layout of most units is
+open. The missed targets are listed under Known issues.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
@@ -98,9 +97,10 @@ listed under Known issues.
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
 | `cit_stmu` after synthesis, 30 KV slots | no negative slack at 2,500 ps | +695.1 ps setup at WC, +34.4 ps hold at BC, 148,978 cells; minimal build +677.3 / +34.9 ps, 64,617 cells | `make synth-part UNIT=cit_stmu`, `SYN_BUILD=minimal` |
 | `cit_kvq` after synthesis, first whole run | no negative slack at 2,500 ps | -830.4 ps setup at WC (missed, 73 endpoints in the rotation's row exponent and the lane subtractors), -2.0 ps hold at BC on RAM data pins before clock-tree synthesis, 756,705 cells and 17 macros | `make synth-part UNIT=cit_kvq` |
-| `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +847.9 / +30.8 ps (825,608 cells), `cit_rfu` +684.9 / -1.3 ps (742,934 cells, the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells) | `make synth UNIT=...` |
-| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,514,554 cells and 188 macros | `make synth UNIT=cit_core` |
-| `cit_top` linked, four core models, default build | no negative slack at 2,500 ps | with `cit_kvq` and `cit_stmu` left open: +156.6 ps setup at WC, +7.5 ps hold at BC, 10,276,107 cells and 816 macros; paths between units keep at least +2,000.3 ps (operand select into the DPUs), +2,002.3 ps (KV broadcast to four cores), +2,148.1 ps (`cit_sas` to `cit_rfu`), +1,296.1 ps (`cit_rfu` to the accumulator). With `cit_kvq` linked: -830.4 ps, its own miss. `cit_stmu` at 30 slots and the minimal build were not run | `make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"` |
+| `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +935.1 / +30.8 ps (844,832 cells, both builds), `cit_rfu` +684.9 / -1.3 ps (742,934 cells; minimal build 739,415 cells, same slacks; the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells; minimal build running at 02:50) | `make synth UNIT=...`, `SYN_BUILD=minimal` |
+| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,533,778 cells and 188 macros; minimal build running at 02:50 | `make synth UNIT=cit_core`, `SYN_BUILD=minimal` |
+| `cit_top` linked, four core models, default build | no negative slack at 2,500 ps | nothing left open, `cit_kvq` from its timing fix (cb8f939): +156.6 ps setup at WC (the zero threshold register of `cit_cmd` into the four cores), -2.0 ps hold at BC (missed, data pins of a `cit_kvq` RAM before clock-tree synthesis), 11,482,228 cells and 833 macros; the other paths between units keep at least +517.0 ps (`cit_dma` beat flags into the counters of `cit_cmd`), +670.1 ps (drain bits through `cit_stmu` into `cit_gbuf`) and +1,158.4 ps inside a core | `make synth UNIT=cit_top` |
+| `cit_top` linked, four core models, minimal build | no negative slack at 2,500 ps | running at 02:50 | `make synth UNIT=cit_top SYN_BUILD=minimal` |
 | layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_dma` with its reset fixes passed clock-tree synthesis and global route (+449.2 / +40.7 ps) and its detailed route was stopped after 33 minutes at 8.3 GB. `cit_gbuf_bank` missed after two attempts (-8.2 ps hold at BC after global route, 2,916 router violations after the first detailed-route pass). 8 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
 | gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles), on the `cit_dma` netlist from before its two reset fixes (one output gate, one tag gated while no burst is open), not run again since. The same test with the `cit_cmd` netlist was not run, for want of a build slot | `make gate-test UNIT=cit_dma` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
@@ -143,7 +143,8 @@ with its reason.
   the tile it replaces. Keeping two slots out of residency gave 88.2% at
   1.045 times the byte minimum in the tile manager's timed unit model (with
   31 slots), and is not built (Verification, Target 2).
-- `cit_kvq` misses timing, and the whole block is timed only in part. The
+- `cit_kvq` misses timing on this RTL, and the whole block is timed only
+  before placement. The
   first whole synthesis of `cit_kvq` (`make synth-part UNIT=cit_kvq`)
   misses by 830.4 ps at WC, from the read stage's mask register through 73
   logic levels into the rotation's row exponent and side registers, and by
@@ -151,11 +152,12 @@ with its reason.
   exponent must be found over more pipeline stages, which changes the
   rotation latency, and it is not done. `make synth UNIT=cit_top` links the
   unit netlists and times them in OpenSTA with a timing model per core,
-  because the 10.3-million-cell block would need about 50 GB. With
-  `cit_kvq` and `cit_stmu` left open the default build passes at +156.6 ps,
-  and every path between units keeps more than 1,296 ps. `cit_stmu` at 30
-  KV slots and every part of the minimal build were not synthesized, for
-  time (Implementation, Whole block).
+  because the 11.5-million-cell block would need about 55 GB. Linked with
+  nothing open and with `cit_kvq` from its timing fix (commit cb8f939), the
+  default build keeps +156.6 ps of setup at WC and the minimal build was still being linked at 02:50. Hold at
+  BC misses by 2.0 ps in both builds, on the data pins of a `cit_kvq` RAM
+  with an ideal clock, which is left to the hold repair after clock-tree
+  synthesis (Implementation, Whole block).
 - The placed global buffer misses by 482.0 ps at WC (`make place
   UNIT=cit_gbuf`, 3.5 hours on the shared machine). The crossbar's request
   queues cleared the old miss on its arbitration, and the worst paths now
