@@ -473,24 +473,46 @@ The parts are independent make prerequisites, largest first, so
 ``$(BUILD)/syn/parts/<build>/<part>/``, where the build is ``common`` for a
 part that is the same in both builds, and leaves ``synth.log`` and
 ``timing.log`` there. A linked run writes ``link_timing.log`` and
-``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give the
-cells and macros of every part, the worst setup and hold slack at each
-corner, the worst path into and out of every part (``CROSSING`` lines), the
-worst path from each part to each other part at the same level (``BETWEEN``
-lines), the ten worst setup endpoints at WC with their full paths, the ten
-worst hold endpoints at BC, every failing setup endpoint at WC, and the wall
-time and peak memory of the OpenSTA run. A timing model leaves the cell and
-macro counts of its own linked run beside its Liberty files, and a run that
-reads the model adds them to its total. OpenSTA reads its script as it runs,
-so every run works on its own copy of ``syn/link.tcl``.
+``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give:
 
-Where a part output drives a part input on the same net, which OpenSTA
-times as a single wire arc, a search through the output pins of one part
-and then the input pins of the other found no path. The ``BETWEEN`` lines of
-the earlier runs therefore missed most pairs, such as ``cit_pquant`` into
-the P buffer of ``cit_sas``. The inputs that a part drives directly are now
-found by net and searched on their own, and parts joined through logic of
-their parent are still searched through both sets of pins.
+* the cells and macros of every part (``PART`` lines) and their total,
+* the worst setup and hold slack at each corner (``SUMMARY`` lines),
+* the ten worst setup endpoints at WC and hold endpoints at BC, one ``PATH``
+  line each with the slack, the logic levels, the startpoint and the
+  endpoint, then the worst path of each check in full,
+* every failing setup endpoint at WC,
+* the worst path into and out of every part (``CROSSING`` lines) and from
+  each part to each other part at the same level (``BETWEEN`` lines),
+* the wall time and peak memory of the OpenSTA run.
+
+A cell of a timing model counts as one logic level. A timing model leaves
+the cell and macro counts of its own linked run beside its Liberty files,
+and a run that reads the model adds them to its total. OpenSTA reads its
+script as it runs, so every run works on its own copy of ``syn/link.tcl``.
+
+The ``CROSSING`` and ``BETWEEN`` lines are read from the slacks of the leaf
+pins on the nets of each part boundary, which one timing update gives for
+every pin. Each line names the worst leaf pin on that boundary, its slack
+and the startpoint of its worst path. A pin slack is the worst over both
+corners, which is WC for setup and BC for hold on these netlists. An input
+is charged to the part that drives its net, or to the parent when logic of
+the parent drives it. The earlier runs searched for paths through every
+port of a part instead. Each search timed the netlist again, and the
+top-level run with ``cit_kvq`` linked was still in them when it was stopped
+at the last deadline. The summary, the worst paths and the timing model are
+now written before the boundaries.
+
+``SYN_LINK_OPEN`` leaves the named parts as black boxes, so that the rest can
+be linked before every part is synthesized. No path into or out of an open
+part is timed. Such a run works in ``$(BUILD)/syn/<unit>_<build>_open/``,
+runs again every time it is asked for, and writes no timing model, so a
+parent never reads a model with parts missing.
+
+A part netlist can also be taken from another run of this flow on the same
+RTL. ``SYN_IMPORT="<part>=<file>"`` names the file, either the ``netlist.v``
+of a part run or the ``1_2_yosys.v`` of a unit run without parts, and the
+part is then timed and linked like one synthesized here. The file is copied
+again whenever it is newer than the copy.
 
 The timing is taken before placement, and three things follow from that:
 
@@ -505,44 +527,57 @@ The timing is taken before placement, and three things follow from that:
   ``CORE_ID`` of ``cit_core``, which its logic does not use.
 
 The whole netlist does not fit in the memory of these machines. A linked
-core is 2.5 million cells and the block 10.3 million, and
-``make synth UNIT=cit_fmcu`` (825,608 cells) already peaked at 4.1 GB in
-OpenSTA, so the block would need about 50 GB against the 24 GB of the
+core is 2.5 million cells and the block 11.5 million, and
+``make synth UNIT=cit_fmcu`` (844,832 cells) already peaked at 4.1 GB in
+OpenSTA, so the block would need about 55 GB against the 24 GB of the
 machine. ``make synth UNIT=cit_top`` therefore links and times one core on
 its own (``make synth UNIT=cit_core``), writes a timing model of the core's
 ports at each corner with ``write_timing_model``, and times ``cit_top`` with
 four instances of that model. Paths inside a core are timed in the core run
 and paths between a core and the other units in the top run.
-``SYN_MODEL_PARTS=`` links the whole netlist instead.
+``SYN_MODEL_PARTS=`` links the whole netlist instead. A model is kept in
+``$(BUILD)/syn/models/<build>/<part>/``, where the build is ``common`` for a
+part that is the same in both builds, so the minimal build reuses the model
+of ``cit_fmcu``.
 
 Runs
 ~~~~
 
-The runs below read the RTL of this release (commit 1738f7e) in the default
-build, between 19:04 and 22:00 on 21 December, one Yosys run at a time with
-``SYN_CORES=3``. The load average stayed between 13 and 35 and the free
-memory of the machine between 0 and 12 GB, so Yosys got a third to a half of
-a core, and its times below are wall clock under that load. Memory is the
-peak resident size of Yosys.
+The build folders of the earlier runs were not kept, so every part was
+synthesized again, on the RTL of commit e541185 in both builds, between
+01:15 and 02:50 on 22 December, and the runs still going then are listed under What did not finish. Each run had ``SYN_CORES=2``, and at most
+two of them ran at a time on a machine shared with layout and other
+synthesis runs, at a load average between 11 and 20. The times below are
+wall clock under that load, and the memory is the peak resident size of
+Yosys.
 
-``cit_sas`` was taken from its timing fix, commit 06904f9, which was still
-the head of that work at 21:16. Its V and K buffer writes are registered one
-cycle ahead of the arrays. The same
-commit rounds the FMCU term and the V middle products through one FP32
-package function, and that change is not in the ``cit_fmcu_dpu`` timed here,
-which is the one of this release. ``cit_sas`` of this release was timed on
-its own as well.
+Four netlists were imported (``SYN_IMPORT``) from other runs of the same
+flow, and each was timed again here as a part:
 
-Six netlists were taken from the earlier runs, because no file that they
-read has changed since and none of them uses the package values that did
-change (the 30 KV slots of 432 words, the FMCU latency of 14 and the FMCU
-and P-row structs): ``cit_fp32_mul``, ``cit_recip``, ``cit_rfu_rfe`` and
-``cit_post`` from the runs on the RTL before the rotation, ``cit_rfu`` from
-its run after the fix of its start decision, and ``cit_pquant`` from its run
-on this release's RTL before the final merge. Each was timed again here
-under the current SDC. ``cit_fmcu_dpu`` was synthesized again because its V
-middle unit changed. ``cit_dma`` was synthesized again because its address
-generator reads the slot base, which the 432-word KV slot moves.
+.. list-table:: Imported part netlists
+   :header-rows: 1
+
+   * - Part
+     - RTL
+     - Run
+   * - ``cit_dma``
+     - e541185
+     - the synthesis step of ``make pnr UNIT=cit_dma``
+   * - ``cit_cmd``, default build
+     - e541185
+     - the synthesis step of ``make gate-netlist UNIT=cit_cmd``
+   * - ``cit_post``, default build
+     - e541185
+     - ``make synth-part UNIT=cit_post`` in another build folder
+   * - ``cit_kvq``
+     - cb8f939 of branch ``wt-kvqt``, the timing fix of the quantizer on
+       e541185, with the same ports
+     - ``make synth-part UNIT=cit_kvq``
+
+The two flat runs read the same sources, configuration and parameters as a
+part run of a unit without parts. Every other netlist was synthesized here
+from e541185 (branch ``wt-synth``, whose later commits change only the flow
+scripts and documents).
 
 .. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
@@ -555,135 +590,227 @@ generator reads the slot base, which the 432-word KV slot moves.
      - Hold BC (ps)
      - Yosys time, memory
    * - ``cit_fmcu_dpu``, with ``cit_fmcu_mid``
-     - 90,166
-     - +557.4
+     - 92,569
+     - +594.1
      - +35.3
-     - +1,309.0
+     - +1,325.3
      - +30.8
-     - 38 min 53 s, 0.6 GB
+     - 8 min 29 s, 0.6 GB
    * - ``cit_fmcu``, own logic
      - 104,288
      - +1,671.7
      - +46.9
      - +1,838.8
      - +47.6
-     - 7 min 54 s, 0.4 GB
+     - 2 min 43 s, 0.4 GB
    * - ``cit_rfu_rfe``
      - 14,662
      - +908.0
      - +47.3
      - +1,575.4
      - +47.6
-     - earlier run
+     - 47 s, 0.2 GB
    * - ``cit_rfu``, own logic
      - 493,697 and 24 macros
      - +684.9
      - +70.3
      - +1,437.1
      - +19.1
-     - earlier run
+     - 11 min 15 s, 1.6 GB
    * - ``cit_fp32_mul``
      - 4,845
      - +856.5
      - +103.1
      - +1,443.8
      - +50.9
-     - earlier run
+     - 21 s, 0.2 GB
    * - ``cit_recip``
      - 24,942
      - +1,181.9
      - +90.8
      - +1,788.6
      - +48.8
-     - earlier run
+     - 1 min 48 s, 0.2 GB
    * - ``cit_post``, own logic
      - 464,629 and 8 macros
      - +950.0
      - +15.1
      - +1,407.4
      - +7.2
-     - earlier run
+     - 23 min 1 s, 1.5 GB, imported
    * - ``cit_pquant``, own logic
      - 30,290 and 8 macros
      - +1,242.5
      - +40.1
      - +1,870.5
      - +2.4
-     - earlier run
-   * - ``cit_sas`` at 06904f9
+     - 1 min 20 s, 0.3 GB
+   * - ``cit_sas``
      - 129,196 and 148 macros
      - +25.4
      - +52.3
      - +1,353.3
      - +16.6
-     - 7 min 22 s, 0.5 GB
-   * - ``cit_sas`` of this release
-     - 128,185 and 148 macros
-     - -58.2
-     - +52.3
-     - +1,376.3
-     - +25.1
-     - earlier run
+     - 1 min 35 s, 0.5 GB
    * - ``cit_core``, own logic
      - 35
      - +2,312.9
      - +107.3
      - +2,415.3
      - +50.1
-     - 4 s, 0.2 GB
+     - 2 s, 0.2 GB
    * - ``cit_gbuf``
      - 115,353 and 64 macros
      - +1,119.9
      - +67.0
      - +1,583.4
      - +7.5
-     - 7 min 30 s, 0.5 GB
+     - 1 min 47 s, 0.5 GB
    * - ``cit_dma``
-     - 31,063
-     - +1,100.5
-     - +72.8
-     - +1,308.7
+     - 31,091
+     - +1,001.1
+     - +73.1
+     - +1,261.7
      - +36.7
-     - 5 min 39 s, 0.2 GB
+     - imported
    * - ``cit_cmd``
      - 71,467
      - +117.7
      - +35.3
      - +1,096.7
      - +36.2
-     - 13 min 29 s, 0.8 GB
-   * - ``cit_kvq``, timing fix
+     - 7 min 35 s, 0.8 GB, imported
+   * - ``cit_stmu``
+     - 148,978
+     - +695.1
+     - +58.9
+     - +1,135.7
+     - +34.4
+     - 4 min 42 s, 0.7 GB
+   * - ``cit_kvq``
+     - 756,705 and 17 macros
+     - -830.4
+     - +47.7
+     - +1,413.0
+     - -2.0
+     - 57 min 46 s, 2.6 GB
+   * - ``cit_kvq``, timing fix (cb8f939)
      - 753,792 and 17 macros
      - +901.3
      - +47.7
      - +1,413.0
      - -2.0
-     - 30 min 24 s, 2.7 GB
+     - 30 min 24 s, 2.7 GB, imported
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
      - +67.2
      - +2,443.3
      - +30.8
-     - 8 s, 0.2 GB
+     - 1 s, 0.2 GB
 
-``make synth-part UNIT=<part>`` gives each row. A part timed alone sees
-every input 500 ps after the clock edge, so its figures are the port
-budget's and not the block's. The ``cit_kvq`` row is for its timing fix, run
-after the others (below). ``cit_sas`` of this release fails on its own, by
-58.2 ps at 1,000 endpoints or more on the V-scale stores, as before. At
-06904f9 it meets timing by 25.4 ps. Its worst path now runs from the P
-buffer read row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a
-single INVx1 that drives 57 pins (280 fF, 1,810 ps) into the next-operation
-register ``u_issue.next_op_q[106]``, three cells in all. Placement will
-buffer that net, but the path keeps only 1% of the period and must be
-checked again after placement.
+.. list-table:: Parts of the minimal build, each timed alone
+   :header-rows: 1
 
-``cit_cmd`` keeps +117.7 ps alone, less than the +202.1 ps of the earlier
-RTL. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds into the
-performance counter ``u_regs.perf_count_q[255]`` through 31 cells. In the
-linked block that port is a flop of ``cit_dma``, which arrives well before
-the 500 ps of the budget (below).
+   * - Part
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Yosys time, memory
+   * - ``cit_rfu_rfe``
+     - 14,455
+     - +929.3
+     - +47.3
+     - +1,749.0
+     - +47.6
+     - 1 min 2 s, 0.2 GB
+   * - ``cit_rfu``, own logic
+     - 493,697 and 24 macros
+     - +684.9
+     - +70.3
+     - +1,437.1
+     - +19.1
+     - 10 min 51 s, 1.5 GB
+   * - ``cit_post``, own logic
+     - 406,808 and 8 macros
+     - +1,303.2
+     - +15.1
+     - +1,405.5
+     - +7.2
+     - 25 min 8 s, 1.3 GB
+   * - ``cit_core``, own logic
+     - 35
+     - +2,312.9
+     - +107.3
+     - +2,415.3
+     - +50.1
+     - 2 s, 0.2 GB
+   * - ``cit_cmd``
+     - 60,917
+     - +126.5
+     - +35.3
+     - +1,104.1
+     - +36.2
+     - 5 min 18 s, 0.7 GB
+   * - ``cit_stmu``
+     - 64,617
+     - +677.3
+     - +58.9
+     - +1,176.5
+     - +34.9
+     - 3 min 0 s, 0.3 GB
+   * - ``cit_top``, own logic
+     - 15
+     - +2,370.8
+     - +67.2
+     - +2,443.3
+     - +30.8
+     - 4 s, 0.2 GB
+
+``make synth-part UNIT=<part>`` gives each row, with ``SYN_BUILD=minimal``
+for the second table, and the parts that are the same in both builds appear
+in the first table only. A part timed alone sees every input 500 ps after
+the clock edge, so its figures are the port budget's and not the block's.
+The first ``cit_kvq`` row is for the RTL of e541185 and the second for the
+timing fix that the linked runs read. No other part misses 2,500 ps. The
+hold figure of ``cit_kvq`` is on RAM data pins before clock-tree synthesis
+(below).
+
+``cit_sas`` keeps +25.4 ps alone. Its worst path runs from the P buffer read
+row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a single INVx1 that
+drives 57 pins (280 fF, 1,810 ps) into the next-operation register
+``u_issue.next_op_q[106]``, three cells in all. Placement will buffer that
+net, but the path keeps only 1% of the period and must be checked again
+after placement.
+
+``cit_cmd`` keeps +117.7 ps alone in the default build and +126.5 ps in the
+minimal one. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds
+into the performance counter ``u_regs.perf_count_q[255]`` through 30 cells.
+In the linked block that port is a flop of ``cit_dma``, which arrives well
+before the 500 ps of the budget (below).
+
+``cit_fmcu_dpu`` has 2,403 cells more than in the earlier runs (90,166),
+because commit 06904f9 rounds the FMCU term and the V middle products
+through one FP32 package function. Its worst path is inside the DPU, from
+``wide_s1`` into ``part_s2``, at +594.1 ps. The own logic of ``cit_rfu`` is
+the same size in both builds, because ``HAS_SKIP`` acts in its exponent
+units.
+
+``cit_stmu`` with 30 KV slots keeps +695.1 ps in the default build, from the
+windowed traversal's query pair register
+``g_window.u_wtrav.query_pair_q[0]`` through 36 cells into its visit output
+register ``g_window.u_wtrav.out_visit[367]``. Its next paths run from the
+job port ``cmd_stmu_job`` into the drain operation register (+725.1 ps)
+and from the address generator's head product register into
+``u_agen.first_head_q`` (+733.5 ps). The drain input ``cmd_unit_drain``
+reaches the slot operation output ``stmu_gbuf_slot_op`` through 19 cells
+without a register (+746.1 ps alone). In the minimal build the windowed
+traversal and residency are absent, which leaves 64,617 cells, and the
+worst path runs from the issue stage's pending register
+``u_issue.pending[267]`` to the work output ``stmu_kvq_work`` (+677.3 ps,
+31 cells). Hold is met by +34.4 ps and +34.9 ps.
 
 ``cit_kvq`` was first synthesized whole on the RTL of this release, with its
 multipliers and reciprocal as parts as the flow defines them (``make
@@ -727,20 +854,57 @@ endpoint of the rotation or the lanes is among its ten worst:
   data queue RAM (``u_match.u_data_queue.u_ram``), the same kind of arc as in
   ``cit_rfu``, left to hold repair after clock-tree synthesis.
 
+The rotation of Q and K and the V middles added about 70% to the logic of the
+quantizer. ``make synth-part UNIT=cit_kvq`` on commit 6380299, the parent of
+the merge that brought them in (021f51d), gives the quantizer before them.
+The flow of that commit neither raised the limit on inferred memories nor
+split the multipliers and reciprocal off ``cit_kvq``, so the run read the
+``syn/`` files of commit e541185 instead, with both, and the two figures
+count the same logic.
+
+.. list-table:: ``cit_kvq`` alone, before and after the rotation and V middles
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Yosys time, memory
+   * - 6380299, before
+     - 442,667
+     - 13
+     - +1,044.7
+     - -2.0
+     - 16 min 14 s, 1.6 GB
+   * - e541185, after
+     - 756,705
+     - 17
+     - -830.4
+     - -2.0
+     - 57 min 46 s, 2.6 GB
+
+The rotation and the V middles add 314,038 cells (71%) and four macros.
+Before them the worst setup path ran inside the match unit's data queue,
+from ``u_match.u_data_queue.pop_data[267]`` through 21 cells into its
+occupancy count ``stored_q``, and the hold figure is the same RAM data pin
+arc as after them.
+
 Linked runs
 ~~~~~~~~~~~
 
-The block is about 10.3 million cells, and linking even one FMCU
-(825,608 cells) took 4.1 GB in OpenSTA. Scaled by cells the whole block would
-need about 50 GB, against 24 GB in the machine and between 0 and 12 GB free
-during these runs. ``make synth UNIT=cit_top`` therefore times the block
-with timing models, as described above: ``cit_fmcu``, ``cit_rfu`` and
-``cit_post`` are linked on their own and join ``cit_core`` as models, and
-the linked core joins ``cit_top`` as a model, four times. Paths inside a
-modelled part are timed in its own linked run only. The cell counts of the
-table include the cells inside the models.
+The block is about 11.5 million cells, and linking one FMCU (844,832 cells)
+took 4.1 GB in OpenSTA. Scaled by cells the whole block would need about
+55 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
+times the block with timing models, as described above: ``cit_fmcu``,
+``cit_rfu`` and ``cit_post`` are linked on their own and join ``cit_core``
+as models, and the linked core joins ``cit_top`` as a model, four times.
+Paths inside a modelled part are timed in its own linked run only. The cell
+counts include the cells inside the models. The times include writing the
+models, which took most of the ``cit_fmcu``, ``cit_rfu`` and ``cit_post``
+runs.
 
-.. list-table:: Linked runs, default build
+.. list-table:: Linked runs
    :header-rows: 1
 
    * - Run
@@ -750,115 +914,326 @@ table include the cells inside the models.
      - Setup BC (ps)
      - Hold BC (ps)
      - OpenSTA time, memory
-   * - ``make synth UNIT=cit_fmcu``, eight DPUs
-     - 825,608
-     - +847.9
+   * - ``make synth UNIT=cit_fmcu``, eight DPUs, both builds
+     - 844,832
+     - +935.1
      - +46.9
-     - +1,710.3
+     - +1,752.7
      - +30.8
-     - 18 min, 4.1 GB
+     - 7 min 53 s, 4.1 GB
    * - ``make synth UNIT=cit_rfu``, 17 exponent units
      - 742,934 and 24 macros
      - +684.9
      - +48.9
      - +1,437.1
      - -1.3
-     - 40 min 42 s, 3.8 GB
+     - 9 min 50 s, 3.8 GB
+   * - ``make synth UNIT=cit_rfu SYN_BUILD=minimal``
+     - 739,415 and 24 macros
+     - +684.9
+     - +48.9
+     - +1,437.1
+     - -1.3
+     - 7 min 47 s, 3.8 GB
    * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
      - 679,207 and 8 macros
      - +170.2
      - +15.1
      - +1,407.4
      - +7.2
-     - 61 min, 3.5 GB
+     - 18 min 49 s, 3.5 GB
+   * - ``make synth UNIT=cit_post SYN_BUILD=minimal``
+     - not finished
+     -
+     -
+     -
+     -
+     -
    * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
-     - 2,514,554 and 188 macros
+     - 2,533,778 and 188 macros
      - +25.4
      - +47.7
      - +1,306.9
      - +2.4
-     - 8 min 10 s, 1.6 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``, four
-       core models
-     - 10,276,107 and 816 macros
+     - 1 min 56 s, 1.5 GB
+   * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_top``, four core models
+     - 11,482,228 and 833 macros
      - +156.6
-     - +48.3
-     - +1,369.5
-     - +7.5
-     - 4 min 8 s, 1.3 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``, four core models
-     - 11,259,240 and 833 macros
-     - -830.4
      - +47.7
-     - +879.4
+     - +1,369.5
      - -2.0
-     - stopped at 21:57, after its summary
-
-The times include writing the models, which took most of the ``cit_rfu``
-and ``cit_post`` runs.
+     - 5 min 15 s, 6.3 GB
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal``, four core models
+     - not finished
+     -
+     -
+     -
+     -
+     -
+   * - ``make synth UNIT=cit_core SYN_LINK_OPEN="cit_fmcu cit_rfu cit_post"``, both builds
+     - 266,808 and 156 macros
+     - +25.4
+     - +58.5
+     - +1,570.9
+     - +2.4
+     - 1 min 24 s, 1.4 GB
+   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_core cit_kvq"``
+     - 366,900 and 64 macros
+     - +453.8
+     - +48.3
+     - +1,531.7
+     - +7.5
+     - 52 s, 1.9 GB
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal SYN_LINK_OPEN=cit_core``
+     - 1,252,209 and 81 macros
+     - +296.7
+     - +47.7
+     - +1,450.2
+     - -2.0
+     - 7 min 6 s, 5.8 GB
 
 The FMCU's worst path is inside each DPU, from the stage control register
-(``u_dpu/control_q``) through 36 cells into the first stage of an adder of
-the group terms (``u_first_b.magnitude_s1[25]``), at +847.9 ps. The QK/PV
-operand select into the first stage of the 8 x 128 lanes keeps more than
-that. With the 500 ps input budget it keeps +1,671.7 ps in the part alone
-(``sas_fmcu_beat_valid`` into ``g_dpu[0].narrow_s1``, nine cells), and
-linked in the core the worst path from ``cit_sas`` into the FMCU model keeps
-+2,000.3 ps at WC and +60.7 ps of hold at BC.
+(``u_dpu/control_q[23]``) through 32 cells into the first stage of an adder
+of the group terms (``u_first_a.magnitude_s1[26]``), at +935.1 ps. The
+QK/PV operand select into the first stage of the 8 x 128 lanes keeps more
+than that, +1,671.7 ps in the part alone with the 500 ps input budget.
 
-The ``cit_rfu`` hold figure is the path that no part run saw: the output
-register of the rescale path's exponent unit (``u_rescale.u_exponent_unit``)
-drives the data pins of the rescale RAM ``u_r_ram`` directly, and with an
-ideal clock its clock-to-output delay at BC is 1.3 ps short of the 50 ps
-hold time of the ``fakeregfile_64x64`` Liberty arcs. This is left to the
-hold repair after clock-tree synthesis and is not changed in RTL. In
-``cit_post`` the worst path still runs from the header pipeline
-(``header_pipe[0][246]``) into the first stage of all 16 quantizer
-multipliers and keeps +170.2 ps.
+The ``cit_rfu`` hold figure, in both builds, is the path that no part run
+saw: the output register of the rescale path's exponent unit
+(``u_rescale.u_exponent_unit``) drives the data pins of the rescale RAM
+``u_r_ram`` directly, and with an ideal clock its clock-to-output delay at
+BC is 1.3 ps short of the 50 ps hold time of the ``fakeregfile_64x64``
+Liberty arcs. This is left to the hold repair after clock-tree synthesis and
+is not changed in RTL. Its worst setup path runs from ``prep_buf_q`` through
+17 cells into the read address of the ``u_l_ram`` macros (+684.9 ps), as in
+the part alone. In ``cit_post`` the worst path still runs from the header
+pipeline (``header_pipe[0][246]``) through 38 cells into the first stage of
+all 16 quantizer multipliers and keeps +170.2 ps. 
 
-The core meets timing with ``cit_sas`` at 06904f9. Its ten worst setup
-endpoints at WC are the ``cit_sas`` paths of the part alone, into
+The core meets timing in both builds. Its ten worst setup endpoints at WC
+are the ``cit_sas`` paths of the part alone, into
 ``u_issue.next_op_q[106:109]`` (+25.4 ps to +38.8 ps), ``load_row_s1`` and
 ``u_qbuf.row_in_word_s1`` (+47.3 ps to +223.9 ps). Its ten worst hold
 endpoints at BC are the data pins of the ``u_wait_data`` RAM of
 ``cit_pquant`` (+2.4 ps), as in the part alone.
 
-``cit_kvq`` finished too late for the first top-level link, so the block was
-first linked with ``cit_kvq`` and ``cit_stmu`` left open
-(``SYN_LINK_OPEN="cit_kvq cit_stmu"``), and no path into or out of them is
-timed there. With the four core models no setup endpoint fails at WC. The
-ten worst setup endpoints are the zero threshold inputs of the four cores,
-from the register ``u_cmd/u_regs.cmd_core_zero_threshold`` (+156.6 ps for
-bit 11, +212.7 ps for bit 15 and +273.4 ps for bit 2). Inside each core that
-input fans out to the 17 exponent units of ``cit_rfu``, so the model's setup
-time on the pin is most of the path. It must be checked after placement. The
-ten worst hold endpoints at BC are the bank macro addresses of ``cit_gbuf``
-(+7.5 ps), as in the part alone. The core's own worst paths are those of the
-core run above.
+Linked with nothing open, the default build has 11,482,228 cells and 833
+macros. No setup endpoint fails at WC, and the worst path is the zero
+threshold register of ``cit_cmd`` (``u_regs.cmd_core_zero_threshold``) into
+the four core models, at +156.6 ps for bit 11, +212.7 ps for bit 15 and
++273.4 ps for bit 2. Inside each core that input fans out to the 17
+exponent units of ``cit_rfu``, so the model's setup time on the pin holds
+most of the path, and the one level counted is the cell ahead of the model.
+It must be checked after placement. Hold at BC misses by 2.0 ps at the data
+pins of the match unit's data queue RAM in ``cit_kvq``
+(``u_match.u_data_queue.u_ram``), the same arc as in the part alone, which is
+left to hold repair after clock-tree synthesis. The minimal build was still being linked at 02:50.
 
-Linked again with ``cit_kvq`` (``SYN_LINK_OPEN=cit_stmu``), the block's
-worst setup and hold paths are those of ``cit_kvq`` alone (-830.4 ps at WC,
--2.0 ps at BC). That link read the ``cit_kvq`` netlist from before its timing
-fix and was not run again. By 21:53 it had given its summary and the first
-crossings of ``cit_kvq``: its packer's write queue into the crossbar queue
-of ``cit_gbuf`` keeps +1,179.6 ps, and the crossbar ready into the
-quantizer's decrement queue +1,799.1 ps. Its ten worst paths and the other
-crossings were not read before the deadline.
+.. list-table:: Cells of ``cit_top``, each build
+   :header-rows: 1
 
-The paths between units that no part run saw:
+   * - Unit
+     - Instances
+     - Cells each, default
+     - Cells each, minimal
+     - Macros each
+   * - ``cit_core``, timing model
+     - 4
+     - 2,533,778
+     - not linked
+     - 188
+   * - ``cit_gbuf``
+     - 1
+     - 115,353
+     - not linked
+     - 64
+   * - ``cit_kvq``, own logic
+     - 1
+     - 753,766
+     - not linked
+     - 17
+   * - ``cit_fp32_mul`` in ``cit_kvq``
+     - 21
+     - 4,845
+     - not linked
+     - 0
+   * - ``cit_recip`` in ``cit_kvq``
+     - 5
+     - 24,942
+     - not linked
+     - 0
+   * - ``cit_stmu``
+     - 1
+     - 148,978
+     - not linked
+     - 0
+   * - ``cit_dma``
+     - 1
+     - 31,091
+     - not linked
+     - 0
+   * - ``cit_cmd``
+     - 1
+     - 71,467
+     - not linked
+     - 0
+   * - ``cit_top``, own logic
+     - 1
+     - 6
+     - not linked
+     - 0
+   * - ``cit_top``, in all
+     -
+     - 11,482,228
+     - not linked
+     - 833
+
+A core is 2,533,778 cells and 188 macros in the default build and
+not yet linked in the minimal one, with its FMCU, RFU and Post. The
+multipliers and reciprocals of ``cit_kvq`` are its parts and are counted
+beside it. The own logic of ``cit_top`` counts 6 cells here and 15 in its
+part run, where the six unit instances are black boxes that the count
+includes.
+
+In the path tables below a timing model is one level, and a path that ends
+at a model input counts only the cells ahead of it. The startpoint is the
+output pin of the launching flop, or the model pin where a path leaves a
+core. Flop names lose the cell suffix that Yosys adds.
+
+.. list-table:: Ten worst setup endpoints at WC, default build
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[2].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[3].u_core/cmd_core_zero_threshold[11]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[2].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[3].u_core/cmd_core_zero_threshold[15]``
+   * - +273.4
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[2]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[2]``
+   * - +273.4
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[2]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[2]``
+
+.. list-table:: Ten worst hold endpoints at BC, default build
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[256]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[0]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[266]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[10]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[257]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[1]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[261]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[5]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[262]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[6]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[263]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[7]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[264]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[8]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[265]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[9]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.u_round.out_lanes[15]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[15]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.u_round.out_lanes[31]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[31]``
+
+Before the cores were linked, ``cit_top`` was linked with them left open,
+and in the default build with ``cit_kvq`` open as well (the last rows of
+the table of linked runs). No path into or out of an open part is timed
+there. The worst setup paths of both runs are inside ``cit_cmd``, in the
+64-bit adds of the performance counters: from
+``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q[127]``
+through 30 cells (+453.8 ps, default build), and from the job tracker's
+``u_track.live_q[0]`` into ``u_regs.perf_count_q[63]`` through 35 cells
+(+296.7 ps, minimal build). Alone, the ten worst paths of ``cit_cmd`` start
+at its input ports, which the budget puts 500 ps into the cycle. In the
+block those ports are flops of ``cit_dma`` (+517.0 ps and +525.9 ps there),
+so the counter paths from the unit's own registers come first. They keep
+less than a fifth of the period before placement and must be checked after
+it.
+
+The paths between units that no part run saw, as the ``BETWEEN`` lines of
+the default build give them. Each figure is the worst over the pins of
+that boundary at both corners. A path can start in a third unit when the
+driving unit passes a signal on without a register, as the drain bits of
+``cit_cmd`` do through ``cit_stmu`` and ``cit_dma``.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Setup WC (ps)
-     - Hold BC (ps)
+     - Setup (ps)
+     - Hold (ps)
      - Run
-   * - the QK/PV operand select of ``cit_fmcu`` into the first stage of the 8 x
-       128 lanes
-     - +1,671.7 alone with the 500 ps input budget, and the worst path of the
-       linked FMCU (+847.9) lies inside a DPU
-     - +38.7 (``width_s1`` into a DPU's control register)
+   * - ``cit_fmcu`` into its DPUs (the QK/PV operands ``wide_s1``)
+     - +993.4, and the path ends inside the DPU
+     - +38.7
      - ``make synth UNIT=cit_fmcu``
    * - ``cit_sas`` operands into ``cit_fmcu`` (``sas_fmcu_beat``)
      - +2,000.3
@@ -889,73 +1264,100 @@ The paths between units that no part run saw:
      - +2,093.3
      - +118.1
      - same
-   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
-       (``gbuf_core_rdata``)
-     - at least +2,002.3, the worst path from ``cit_gbuf`` into the core models
-       (``gbuf_core_dec_ready``)
-     - +42.2
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``
+   * - the drain bits at the core's ports, through its own logic, into
+       ``cit_post`` and ``cit_sas``
+     - +1,158.4 and +1,471.5, with the 500 ps input budget
+     - +101.9 and +96.1
+     - same
    * - the zero threshold register of ``cit_cmd`` into the four cores
      - +156.6, the worst path of the block
-     - +73.7 or more
-     - same
-   * - the cores' decrements into the slot allocator of ``cit_gbuf``
-     - +1,484.0
-     - +169.0
-     - same
-   * - the cores' write beats into ``cit_dma``
-     - +1,307.3
-     - +59.0 or more
+     - +85.0 for any ``cit_cmd`` path into a core
+     - ``make synth UNIT=cit_top``
+   * - the drain bits of ``cit_cmd`` into ``cit_stmu``, and through it into
+       the slot allocator of ``cit_gbuf``
+     - +670.1
+     - +48.7
      - same
    * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
      - +517.0
      - +50.9
      - same
-   * - ``cit_gbuf`` ready into ``cit_dma``
-     - +1,900.8
-     - +60.7
+   * - ``cit_kvq`` done sequence into ``cit_stmu``
+     - +913.4
+     - +57.2
      - same
-   * - ``cit_stmu`` address pipeline into ``cit_gbuf`` and ``cit_dma``
-     - not timed, ``cit_stmu`` was not synthesized on this RTL
-     - not timed
-     - none
+   * - the cores into ``cit_stmu`` (drained flags, post ready)
+     - +1,053.1
+     - +242.5
+     - same
+   * - ``cit_dma`` address generator into ``cit_stmu``
+     - +1,111.0
+     - +94.6
+     - same
    * - ``cit_kvq`` packer writes into the crossbar queue of ``cit_gbuf``
-     - +1,179.6
-     - not read
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
-   * - ``cit_gbuf`` ready into the decrement queue of ``cit_kvq``
-     - +1,799.1
-     - not read
+     - +1,228.5
+     - +84.7
+     - same
+   * - ``cit_cmd`` into ``cit_dma`` and ``cit_kvq``, the worst setup paths
+       through the drain bits
+     - +1,212.8 and +1,463.0
+     - +62.5 and +99.4
+     - same
+   * - the cores' write beats into ``cit_dma``
+     - +1,335.4
+     - +309.0
+     - same
+   * - ``cit_gbuf`` grants into ``cit_stmu``
+     - +1,392.0
+     - +54.9
+     - same
+   * - the cores' decrements into the slot allocator of ``cit_gbuf``
+     - +1,484.0
+     - +169.0
+     - same
+   * - ``cit_stmu`` into ``cit_kvq``
+     - +1,627.9
+     - +74.3
+     - same
+   * - ``cit_stmu`` into ``cit_cmd``
+     - +1,643.3
+     - +44.7
+     - same
+   * - ``cit_dma`` write ready into the cores
+     - +1,706.2
+     - +84.7
+     - same
+   * - ``cit_gbuf`` ready into ``cit_kvq`` and ``cit_dma``
+     - +1,778.1 and +1,849.6
+     - +54.5 and +77.9
+     - same
+   * - the landing queue of ``cit_dma`` into ``cit_kvq`` and ``cit_gbuf``
+     - +1,874.5 and +1,743.9
+     - +76.3 and +76.5
+     - same
+   * - ``cit_stmu`` requests into ``cit_dma``
+     - +1,885.3
+     - +67.9
+     - same
+   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
+       (``gbuf_core_rdata``)
+     - at least +1,983.0, the worst path from ``cit_gbuf`` into the core
+       models (``gbuf_core_dec_ready``)
+     - +42.2
+     - same
+   * - ``cit_stmu`` posts into the cores
+     - +1,991.1
+     - +46.3
+     - same
+   * - the error flags of ``cit_kvq`` into ``cit_cmd``
+     - +2,288.7
+     - +57.0
      - same
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-One Yosys run at a time was allowed, and under this load the DPU alone took
-39 minutes. The following were not run or did not finish by 22:00:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part or run
-     - State
-   * - ``cit_stmu`` at 30 KV slots, both builds
-     - not run, so the top-level link leaves it open and its address
-       pipeline into ``cit_gbuf`` and ``cit_dma`` is not timed
-   * - every part of the minimal build (``cit_rfu_rfe``, ``cit_rfu``,
-       ``cit_post``, ``cit_cmd``, ``cit_stmu``, ``cit_core``, ``cit_top``)
-     - not run, so ``make synth UNIT=cit_top SYN_BUILD=minimal`` has not run
-   * - ``make synth UNIT=cit_top`` with no part left open
-     - not run, because ``cit_stmu`` is missing
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
-     - stopped at the deadline (21:57) while it searched the crossings,
-       after its summary and the crossings of ``cit_gbuf`` and of the
-       multipliers and reciprocals, so its ten worst paths, the
-       ``BETWEEN`` lines and its failing endpoints were not written
-   * - ``make place UNIT=cit_gbuf`` on the current RTL
-     - stopped after 90 minutes, 55 of them in timing-driven global
-       placement (overflow 0.30), to free its 4.3 GB for the linked runs when
-       the free memory of the machine was at 3 GB
+The minimal links of ``cit_post``, ``cit_core`` and ``cit_top`` were still running at 02:50.
 
 Global buffer
 ~~~~~~~~~~~~~

@@ -68,13 +68,15 @@ STA          ?= sta
 # Linking all four cores at once needs more memory than these machines have free, so a
 # core is linked and timed on its own and joins cit_top as a timing model of its ports. A
 # core alone is about 2.5 million cells, so its FMCU, RFU and Post join it the same way.
-# SYN_MODEL_PARTS= links the whole block instead.
+# SYN_MODEL_PARTS= links the whole block instead. A model sits beside the part netlists of
+# its variant, so the FMCU model serves both builds.
 SYN_MODEL_PARTS ?= cit_core cit_fmcu cit_rfu cit_post
-SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models/$(SYN_BUILD)
+SYN_MODELS_DIR   = $(abspath $(BUILD))/syn/models
 
 # Parts named in SYN_LINK_OPEN stay black boxes in a linked run, so the paths between the
 # other parts can be timed before every part has been synthesized. Paths through them are
-# not timed.
+# not timed. Such a run works in <unit>_<build>_open, runs again every time, and writes no
+# timing model, so a parent never reads a model with parts missing.
 SYN_LINK_OPEN ?=
 
 # The largest parts come first, so that make -j starts them first. A part under several
@@ -84,12 +86,16 @@ syn_unique    = $(if $(1),$(firstword $(1)) $(call syn_unique,$(filter-out $(fir
 syn_tree_all  = $(if $(call syn_is_model,$(1))$(filter $(1),$(SYN_LINK_OPEN)),,$(foreach part,$(SYN_PARTS_$(1)),$(call syn_tree_all,$(part))) $(1))
 syn_tree      = $(call syn_unique,$(call syn_tree_all,$(1)))
 syn_models    = $(foreach part,$(filter-out $(SYN_LINK_OPEN),$(SYN_PARTS_$(1))),$(if $(call syn_is_model,$(part)),$(part),$(call syn_models,$(part))))
-SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(SYN_MODELS_DIR)/$(part))
 syn_variant   = $(if $(SYN_OPTIONS_$(1)),$(SYN_BUILD),common)
+syn_model_dir = $(SYN_MODELS_DIR)/$(call syn_variant,$(1))/$(1)
+SYN_MODELS    = $(foreach part,$(call syn_models,$(UNIT)),$(call syn_model_dir,$(part)))
 syn_netlist   = $(SYN_PARTS_DIR)/$(call syn_variant,$(1))/$(1)/linked.v
 syn_option    = $(or $(patsubst -GCIT_$(1)=%,%,$(filter -GCIT_$(1)=%,$(shell cat $(FLIST_$(2))))),1)
 syn_params    = $(foreach option,$(SYN_OPTIONS_$(1)),$(option) $(call syn_option,$(option:CIT_%=%),$(2)))
 SYN_NETLISTS  = $(foreach part,$(call syn_tree,$(UNIT)),$(call syn_netlist,$(part)))
+syn_subtree   = $(foreach part,$(SYN_PARTS_$(1)),$(part) $(call syn_subtree,$(part)))
+SYN_OPEN_HERE = $(filter $(SYN_LINK_OPEN),$(call syn_subtree,$(UNIT)))
+SYN_LINK_WORK = $(SYN_WORK)$(if $(SYN_OPEN_HERE),_open)
 
 .PHONY: synth synth-part place
 
@@ -97,7 +103,7 @@ SYN_NETLISTS  = $(foreach part,$(call syn_tree,$(UNIT)),$(call syn_netlist,$(par
 synth-part: $(patsubst %/linked.v,%/timing.log,$(call syn_netlist,$(UNIT)))
 
 ifneq ($(SYN_PARTS_$(UNIT)),)
-synth: $(SYN_WORK)/link_timing.log
+synth: $(SYN_LINK_WORK)/link_timing.log
 else
 synth:
 	@mkdir -p $(SYN_WORK)
@@ -141,6 +147,20 @@ $(SYN_PARTS_DIR)/%/netlist.v:
 
 .PRECIOUS: $(SYN_PARTS_DIR)/%/netlist.v $(SYN_PARTS_DIR)/%/linked.v
 
+# A part netlist can be taken from another run of this flow on the same RTL, given as
+# PART=FILE in SYN_IMPORT, where FILE is the netlist.v of a part run or the 1_2_yosys.v of a
+# unit run without parts. It is copied again whenever FILE is newer, and its synthesis log
+# comes with it when there is one.
+SYN_IMPORT ?=
+syn_import_file = $(patsubst $(1)=%,%,$(filter $(1)=%,$(SYN_IMPORT)))
+define syn_import_rule
+$(patsubst %/linked.v,%/netlist.v,$(call syn_netlist,$(1))): $(2)
+	@mkdir -p $$(@D)
+	cp $$< $$@
+	-cp $$(firstword $$(wildcard $$(<D)/synth.log $$(<D)/../../../../logs/asap7/$(1)/base/1_2_yosys.log)) $$(@D)/synth.log
+endef
+$(foreach import,$(SYN_IMPORT),$(eval $(call syn_import_rule,$(firstword $(subst =, ,$(import))),$(call syn_import_file,$(firstword $(subst =, ,$(import)))))))
+
 # OpenSTA reads no parameter values on an instance, so they are dropped. Every part is
 # synthesized with the values that its parent passes.
 $(SYN_PARTS_DIR)/%/linked.v: $(SYN_PARTS_DIR)/%/netlist.v
@@ -159,21 +179,24 @@ $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
 	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(*F) $(*D): /'
 
 # The linked netlist is timed by OpenSTA under the flow's environment, at both corners.
-$(SYN_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
-    $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log)
-	@mkdir -p $(SYN_WORK)
-	cp $(SYN_DIR)/link.tcl $(SYN_WORK)/link.tcl
-	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(SYN_WORK)/link.tcl \
-	  RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
-	  SYN_BLACK_BOXES="$(SYN_LINK_OPEN)" \
-	  SYN_MODELS="$(SYN_MODELS)" SYN_MODEL_DIR="$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(SYN_MODELS_DIR)/$(UNIT))" \
+$(SYN_LINK_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
+    $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log) $(if $(SYN_OPEN_HERE),syn-always)
+	@mkdir -p $(@D) $(SYN_WORK)
+	cp $(SYN_DIR)/link.tcl $(@D)/link.tcl
+	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(@D)/link.tcl \
+	  WORK_HOME=$(@D) RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
+	  SYN_BLACK_BOXES="$(SYN_OPEN_HERE)" SYN_MODELS="$(SYN_MODELS)" \
+	  SYN_MODEL_DIR="$(if $(SYN_OPEN_HERE),,$(if $(filter $(UNIT),$(SYN_MODEL_PARTS)),$(call syn_model_dir,$(UNIT))))" \
 	  > $@.tmp 2>&1
 	@grep -q 'SUMMARY setup_WC' $@.tmp
 	@mv $@.tmp $@
-	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(UNIT) $(SYN_BUILD): /' | tee $(SYN_WORK)/synth_summary.txt
+	@grep "^SUMMARY" $@ | sed 's/^SUMMARY /$(UNIT) $(SYN_BUILD)$(if $(SYN_OPEN_HERE), without $(SYN_OPEN_HERE)): /' | \
+	  tee $(@D)/synth_summary.txt
+
+.PHONY: syn-always
 
 $(SYN_MODELS_DIR)/%_WC.lib:
-	$(MAKE) synth UNIT=$(*F) SYN_BUILD=$(SYN_BUILD)
+	$(MAKE) synth UNIT=$(*F) SYN_BUILD=$(SYN_BUILD) SYN_LINK_OPEN= SYN_IMPORT="$(SYN_IMPORT)"
 	test -f $@
 
 # RAM WRAPPER CHECK
