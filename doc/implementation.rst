@@ -1129,9 +1129,10 @@ The sizes of the units are local parameters of ``cit_pkg`` (lanes, DPUs,
 banks, trackers and buffer depths), shared by every unit. No unit has a
 parameter that reduces it. Their only parameters are the build options
 (``HAS_STA``, ``HAS_SKIP``, ``HAS_INT8OUT``) and the dispatch order of
-``cit_sas``. A unit past 40,000 cells is therefore laid out by its largest
-parts. A unit whose build option changes its logic is laid out in both builds,
-with the option set to 0 for the minimal build.
+``cit_sas``. A unit past 40,000 cells is therefore laid out by its parts,
+each of which is a module of its own. A part with a build option of its own
+is laid out in both builds, with the option set to 0 for the minimal build. A
+part without one is the same netlist in both builds and is laid out once.
 
 .. list-table::
    :header-rows: 1
@@ -1162,17 +1163,26 @@ with the option set to 0 for the minimal build.
      - ``cit_fp32_add``. The 128 lane multipliers and the sum tree are written
        in the unit itself, so it has no other part.
    * - ``cit_sas``
-     - 79,990 and 148 macros
-     - whole, as listed in ``PNR_RUNS``. It is past 40,000 cells, and its
-       parts have not been chosen.
+     - 129,196 and 148 macros
+     - ``cit_sas_intake``, ``cit_sas_issue``, ``cit_sas_dispatch``,
+       ``cit_sas_flow``, ``cit_sas_kvbuf`` (with the registered K and V
+       writes) and ``cit_sas_qbuf``. ``cit_sas_acc`` and ``cit_sas_pbuf``
+       hold little besides their macros, which are the same
+       ``fakeregfile_128x64`` as those of ``cit_sas_qbuf``, and are not laid
+       out.
    * - ``cit_cmd``
-     - 70,348
-     - whole, both builds, as listed in ``PNR_RUNS``. It is past 40,000
-       cells, and its parts have not been chosen.
+     - 71,467
+     - ``cit_cmd_ring`` (37,068) and ``cit_cmd_regs`` in both builds,
+       ``cit_cmd_track`` and ``cit_cmd_abort`` once. The glue in
+       ``cit_cmd`` itself is not laid out.
    * - ``cit_stmu``
      - 150,273
-     - whole, both builds, as listed in ``PNR_RUNS``. It is past 40,000
-       cells, and its parts have not been chosen.
+     - ``cit_stmu_agen``, ``cit_stmu_trav``, ``cit_stmu_issue`` and
+       ``cit_stmu_wtrav`` first, then ``cit_stmu_post`` and
+       ``cit_stmu_resid``, whose RTL changes with the KV slot reserve of
+       Microarchitecture, Tile manager. No part has a build option. The
+       minimal build only leaves out ``cit_stmu_wtrav`` and
+       ``cit_stmu_resid``, so the default runs cover it.
    * - ``cit_kvq``
      - not measured, ``cit_kvq_lane`` alone is 48,829
      - ``cit_kvq_lane`` with 4 of its 16 lanes (``LANE_COUNT``, set by
@@ -1185,35 +1195,118 @@ with the option set to 0 for the minimal build.
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-table`` at the deadline of this round,
-on 8 cores shared with other builds at a load average between 13 and 35 and
-with the free memory of the machine at times below 1 GB. Each layout ran with
-``SYN_CORES=3``, at most two at a time, and a second run was started only
-with at least 8 GB available. The rows of ``cit_rfu_rfe`` (default),
-``cit_fp32_add`` and ``cit_fp32_mul`` are the runs of the previous round,
-copied into the build folder, because none of their sources has changed
-since. ``cit_dma`` was run on its reset fix ("Reset-clean cit_dma"), which is
-not yet merged into this branch.
+The table below is the output of ``make pnr-table`` at the deadline of this
+round, with the rows of earlier rounds added by hand. The machine has 8 cores
+and 24 GB, shared with synthesis runs and Verilator builds at a load average
+of 11 to 14. Every run of this round ran alone among the layouts of this
+branch, with ``SYN_CORES=3`` or 4.
+
+* The rows of ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
+  ``cit_recip`` and ``cit_gbuf_slots`` are copied from the tables of earlier
+  rounds. None of their sources has changed since, and their run folders
+  are not in this build folder.
+* The ``cit_dma`` row is the third attempt, run on main at e541185 in a
+  separate checkout.
+* The other rows were made in this round from this branch.
 
 .. code-block:: text
 
-   unit            build    size                  cells at synthesis  routed/unrouted  DRC  port delays  WNS WC (ps)  WHS BC (ps)  time (min)  memory (GB)  result
-   cit_dma         default  full                  31091               -                -    -            -            -            46          1.1          FAIL: no final report, stopped in 5_2_route
-   cit_rfu_rfe     default  part of cit_rfu       14662               14050/0          0    200/200      +427.6       +40.4        135         5.1          pass
-   cit_fp32_add    default  part of cit_fmcu_dpu  2508                2507/0           0    98/98        +488.5       +51.0        19          2.1          pass
-   cit_fp32_mul    default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
-   cit_recip       default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
-   cit_post_recip  default  part of cit_post      -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_rfu_rfe     minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_gbuf_slots  default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
-   cit_gbuf_bank   default  part of cit_gbuf      2562                -                -    -            -            -            7           0.8          FAIL: no final report, stopped in 5_2_route
-   cit_kvq_lane    default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_sas         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd         minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu        default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu        minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 5 of 15 runs pass
+   unit              build    size                  cells at synthesis  routed/unrouted  DRC  port delays  WNS WC (ps)  WHS BC (ps)  time (min)  memory (GB)  result
+   cit_dma           default  full                  31091               -                -    -            -            -            17          1.1          FAIL: no final report, stopped in 5_2_route: Terminated
+   cit_rfu_rfe       default  part of cit_rfu       14662               14050/0          0    200/200      +427.6       +40.4        135         5.1          pass
+   cit_fp32_add      default  part of cit_fmcu_dpu  2508                2507/0           0    98/98        +488.5       +51.0        19          2.1          pass
+   cit_fp32_mul      default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
+   cit_recip         default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
+   cit_gbuf_slots    default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
+   cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5259/0           0    526/526      +1306.1      -1.7         37          8.8          FAIL: hold BC -1.7
+   cit_post_recip    default  part of cit_post      30493               -                -    -            -            -            30          1.2          FAIL: no final report, stopped in 5_2_route
+   cit_rfu_rfe       minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
+   cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_regs      default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_regs      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_track     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_abort     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_intake    default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_issue     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_dispatch  default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_flow      default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_kvbuf     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_qbuf      default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_kvq_lane      default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_agen     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_trav     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_issue    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_wtrav    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_post     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_resid    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   pnr: 5 of 28 runs pass
+
+The result column names the checks that failed. ``make pnr-table`` counts a
+row that it cannot read as a failure, so the copied rows count as not run in
+this build folder.
+
+``cit_gbuf_bank`` (2,562 cells and 4 macros) missed twice in earlier rounds
+because of where the macro placer put its macros. At the first attempt the
+placer flipped the four macros so that their clock pins lay on the bottom
+edge of the core. After detailed placement the clock reached one macro at
+515.7 ps at BC, against 263.4 ps at the flop that drives its ``ce_in``, and
+the clock tree step stopped with ``RSZ-0060`` after 1,195 hold buffers. At
+the second attempt the placer was given a fence 9 um inside the core. It put
+the macros in another order and orientation but kept them on the bottom
+edge, global route ended at -8.2 ps of hold, and the first pass of the
+detailed route left 2,916 violations.
+
+For the third attempt ``syn/cit_gbuf_bank_macros.tcl`` places the macros.
+The four macros sit along the bottom of the core in two pairs, and the
+macros of a pair face each other across a channel of 25.3 um, mirrored (MY)
+on the left and unrotated (R0) on the right. Every pin of the macro is on one
+side edge, with the clock, enable, write enable and address at its top, so
+in both orientations the clock pin lies at the top, towards the flops. The
+pins of the unit stay off the bottom edge and the lowest 100 um of the
+sides. The core is at 30% utilization for this unit, a square of 196 um, to
+make the channels that wide.
+
+* The clock tree step found no hold violation and inserted no buffer.
+* Global route repaired 66 hold endpoints with 74 buffers, and left +0.2 ps
+  of hold and +1,204.4 ps of setup.
+* The detailed route needed six iterations (721, 95, 25, 1, 1 and 0
+  violations), 32 minutes and 8.8 GB. Every net is routed, with no DRC
+  violation.
+* On the final layout setup is met at both corners (+1,306.1 ps at WC) and
+  hold at WC (+41.6 ps). Hold at BC misses by 1.7 ps on seven paths from
+  ``xbar_bank_wdata_s1`` to ``wd_in`` of ``g_row[0]``. The clock reaches
+  that macro 33 ps after the flop that the input delays refer to, and the
+  macro's hold time is 50 ps.
+
+The run is missed after three attempts, with -1.7 ps at BC as its best. The
+2 ps lost between global route and the extracted layout could be covered
+by a hold margin for the repair (``HOLD_SLACK_MARGIN`` of the flow), which
+was not run.
+
+``cit_dma`` (31,091 cells) missed for the third time. The run was made on main
+at e541185 in a separate checkout, on the RTL with the reset fixes (Gate
+level). It reached the same figures as in the previous round through global
+route: no hold violation and no hold buffer at the clock tree, +449.2 ps of
+setup and +40.7 ps of hold after global route as the worst over both
+corners, and no antenna violation. The detailed route was then stopped twice
+when the machine ran short of memory.
+
+* The first route was stopped at 00:57 after 4 minutes, at 30% of the first
+  iteration with 1,487 violations and 7.0 GB. The detailed route of
+  ``cit_gbuf_bank``, which held 7.3 GB, ran beside it.
+* The route was restarted from the global route at 01:24 and stopped at
+  01:49, at 90% of the first iteration with 3,911 violations and 8.8 GB.
+
+The figures after global route stay its best. Its detailed route needs
+about 9 GB and about three hours, with no other run of that size beside it.
+
+``cit_post_recip`` (30,493 cells) was still in its detailed route when the
+table was taken. The clock tree step repaired 128 hold endpoints with 202
+buffers, and global route 132 endpoints with 527 buffers, after which it
+kept +664.2 ps of setup and +0.9 ps of hold as the worst over both corners.
+The first iteration of the detailed route ended with 9,858 violations, and
+the router held 9.7 GB in the second.
 
 ``cit_recip`` passes, with +99.9 ps of hold at WC and +1,627.2 ps of setup at
 BC. Its worst setup path at WC is inside the subtractor of the first Newton
@@ -1221,60 +1314,28 @@ step (``g_step[0].u_sub.magnitude_s1`` to ``g_step[0].u_sub.y``). The router
 needed five iterations (7,016, 1,073, 1,049, 24 and 0 violations), and the
 detailed route took 2 hours 3 minutes with a peak of 7.4 GB.
 
-``cit_dma`` (31,091 cells) passed the clock tree step with no hold violation
-and no hold buffer. After global route it kept +449.2 ps of setup and
-+40.7 ps of hold as the worst over both corners, with no antenna violation.
-Its detailed route ran with two threads. Memory did not follow the thread
-count. The first iteration reached 70% with 2,655 violations after 33
-minutes at 7.8 GB as reported by the router (8.3 GB resident), against
-7.8 GB at the same point with three threads in the previous round. The route
-needed at least two more full iterations, so it could not finish by the
-deadline, and it was stopped at 21:17 with 0.6 GB free on the machine. It is
-missed, with the figures after global route as its best. A detailed route of
-this unit needs about 9 GB whatever its thread count.
-
-``cit_gbuf_bank`` (2,562 cells and 4 macros) stopped in the clock tree step
-at the first attempt, with ``RSZ-0060``. The hold repair found 855 endpoints
-at the macro inputs, the worst -177.7 ps at BC on ``ce_in`` of
-``u_ram.g_macros.g_row[3].g_column[0].g_deep.u_macro``, inserted 1,195
-buffers and reached the resizer's limit. The same clock tree rebuilt from the
-placement shows the cause. The macro placer flipped the four macros so that
-their clock pins lay on the bottom edge of the core, and after detailed
-placement the clock reached that macro at 515.7 ps at BC, against 263.4 ps at
-the flop that drives ``ce_in``. Before detailed placement every hold path met
-(+30.3 ps). For the second attempt the macro placer was given a fence 9 um
-inside the core (``syn/config.mk``). It did not move the macros off the bottom
-edge, but it placed them in another order and orientation, and the clock tree
-step then repaired 322 hold endpoints with 576 buffers. After global route
-the worst setup slack was +1,347.9 ps and the worst hold slack -8.2 ps.
-Its detailed route ended the first iteration with 2,916 violations and was
-stopped at the deadline, so it is missed, with the figures after global
-route as its best.
-Placing the macros by script with their clock pins towards the core, as for
-``cit_gbuf``, is the fix that remains.
-
 ``cit_gbuf_slots`` passes, with +61.4 ps of hold at WC and +1,443.9 ps of
-setup at BC. It was started after ``cit_recip`` had finished, ahead of
-``cit_post_recip`` and the minimal ``cit_rfu_rfe``, because at 6,906 cells it
-was the only remaining run that could finish by the deadline. The router
-needed five iterations (1,993, 193, 122, 1 and 0 violations) and 18 minutes.
+setup at BC. The router needed five iterations (1,993, 193, 122, 1 and 0
+violations) and 18 minutes.
 
 ``cit_rfu_rowsum`` (45,207 cells) and ``cit_post_scale`` (59,663 cells) are
 past 40,000 cells. Both runs were stopped in placement once synthesis had
 given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
-laid out (Sizes), and the rest of their logic is not. The detailed router held about 9 GB on ``cit_dma`` at
-31,091 cells, so neither would have fitted beside another run.
+laid out (Sizes), and the rest of their logic is not.
 
-``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the
-whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were not run, for time.
-``make place UNIT=cit_gbuf`` ran on its own from 19:04 and finished at 22:37
-(3.5 hours). With the crossbar's request queues it misses by 482.0 ps at WC
-on four endpoints, all in the slot allocator: from the decrement ports
-``core_gbuf_dec`` and ``kvq_gbuf_dec`` through the slot count update into
-``gbuf_stmu_alloc_ready`` (-482.0 ps) and the slot counts (-182.9 and -41.5
-ps). Hold at BC is +9.9 ps, with 204,594 cells and 64 macros after placement.
-The old miss on the crossbar's arbitration (-81.2 ps) is gone. The decrements
-need a register where they enter the allocator.
+The minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the parts of ``cit_cmd``,
+``cit_sas`` and ``cit_stmu`` were not run, for time. Of the parts, only
+``cit_cmd_ring`` has been synthesized (37,068 cells, +853.8 ps of setup at
+WC, ``make synth UNIT=cit_cmd_ring``), so the rest have no cell count yet.
+
+``make place UNIT=cit_gbuf`` ran on its own and took 3.5 hours. With the
+crossbar's request queues it misses by 482.0 ps at WC on four endpoints, all
+in the slot allocator: from the decrement ports ``core_gbuf_dec`` and
+``kvq_gbuf_dec`` through the slot count update into ``gbuf_stmu_alloc_ready``
+(-482.0 ps) and the slot counts (-182.9 and -41.5 ps). Hold at BC is +9.9 ps,
+with 204,594 cells and 64 macros after placement. The old miss on the
+crossbar's arbitration (-81.2 ps) is gone. The decrements need a register
+where they enter the allocator.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1388,8 +1449,8 @@ Results
 
 We ran the checks below on the default build, on the RTL with the reset
 fixes of ``cit_dma`` described below. ``cit_cmd`` is in the list because it
-drives the AXI4-Lite outputs and ``irq``. No whole unit has passed layout
-yet (Layout, Results).
+drives the AXI4-Lite outputs and ``irq``. The netlists are those of
+synthesis, and no whole unit has passed layout yet (Layout, Results).
 
 .. list-table::
    :header-rows: 1
@@ -1400,18 +1461,42 @@ yet (Layout, Results).
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,091
-     - pass, bit-exact, 12,337 cycles in 60.5 s, on the netlist of 31,051
-       cells from before the reset fixes, not run again since
+     - pass, bit-exact, 12,460 cycles in 22.9 s
      - pass, every control output known through reset and the 64 cycles
        after it
    * - ``cit_cmd``
      - 71,467
-     - not run. The target waited 50 minutes for one of the two slots
-       for whole-block Verilator builds on the machine, and was then
-       stopped for lack of time (the build with the ``cit_dma`` netlist
-       took 48 minutes)
+     - fail, stopped by the watchdog at cycle 203,552 with no AXI traffic
+       for 200,000 cycles and both jobs pending
      - pass, every control output known through reset and the 64 cycles
        after it
+
+The ``gate-reset`` rows are from the previous round, on netlists of the same
+cell counts, and were not run again. The ``gate-test`` builds took 13 minutes
+and 1.3 GB each (``TOP_BUILD_JOBS=2``).
+
+The ``cit_cmd`` netlist does not behave as its RTL. We ran test
+``registers`` on the same build, and its first descriptor, which is invalid
+on purpose, never completes.
+
+* Expected (RTL): a record with status 1, ``IRQ_STATUS`` 0x5,
+  ``ERR_STATUS`` 0x4 and ``RING_HEAD`` 1.
+* Seen (netlist): no record, the ring halts with ``IRQ_STATUS`` 0x2,
+  ``ERR_STATUS`` 0 and ``RING_HEAD`` 0. The descriptor was read (64 bytes),
+  and no fetch error was reported.
+
+A halt without ``ERR_STATUS[0]`` means that the entry at the queue head
+carries a fetch error that the descriptor did not have when it arrived. We
+then simulated the RTL and the netlist of ``cit_cmd`` side by side in
+Verilator, with the same random inputs from reset and every flop starting
+at 0. The first difference on a control output comes 13 cycles after reset,
+where the netlist hands a job to the tile manager that the RTL marks invalid
+and answers with a record write. Both point at the flags at the top of
+``desc_entry_t`` in ``cit_cmd_ring`` (``fetch_error``, ``invalid`` and
+``aborted``) between the decode and the queue head. The queue write assigns
+a whole entry and then its ``aborted`` field in the same branch, a pattern
+that no other unit uses. The cause is not yet found, and the side-by-side
+simulation is not yet a make target.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
@@ -1420,10 +1505,6 @@ in 6 minutes just before. ``make gate-reset UNIT=cit_cmd`` took 22 minutes
 Most of the rest is Yosys writing the RTL part of ``cit_top`` (about 80 MB of
 Verilog) and Icarus compiling it. The 82 simulated cycles take about two
 minutes.
-
-The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took 48
-minutes and 1.1 GB at a load average near 20 (``TOP_BUILD_JOBS=2``), and the
-harness ran at 204 cycles per second.
 
 Reset fixes
 ~~~~~~~~~~~
@@ -1474,10 +1555,12 @@ Not run
   synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
   stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout was run to the end for ``cit_fp32_add``, ``cit_fp32_mul`` and the
-  default ``cit_rfu_rfe`` only. ``cit_dma`` reached detailed route, where it
-  ran out of memory (Layout, Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were
-  placed. The clock tree of ``cit_fmcu_dpu`` was built only for its earlier
-  version.
-* At gate level the smoke test has run with ``cit_dma`` only, and the reset
-  check with ``cit_dma`` and ``cit_cmd`` (Gate level, Results).
+* Layout passes for ``cit_fp32_add``, ``cit_fp32_mul``, ``cit_recip``,
+  ``cit_gbuf_slots`` and the default ``cit_rfu_rfe``. ``cit_gbuf_bank`` is
+  routed with no DRC violation but misses hold at BC by 1.7 ps.
+  ``cit_dma`` reached detailed route, where it was stopped for memory, and
+  most parts of the units past 40,000 cells were not run (Layout, Results).
+  ``cit_fmcu_dpu`` and ``cit_cmd`` were placed in an earlier round. The
+  clock tree of ``cit_fmcu_dpu`` was built only for its earlier version.
+* At gate level the smoke test passes with ``cit_dma`` and fails with
+  ``cit_cmd``, and the reset check passes with both (Gate level, Results).

@@ -59,14 +59,13 @@ export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:0-360 -exclude righ
 endif
 
 # GLOBAL BUFFER BANK FLOORPLAN
-# Without a fence the macro placer put the four macros of a bank against the bottom edge of
-# the core with their clock pins on it. After detailed placement the clock reached one of
-# them 250 ps after the flops that drive it, and the hold repair ran out of buffers. The
-# fence was meant to keep the macros off the edge. The placer still puts them there, but in
-# another order and orientation, and the hold repair then finishes (Implementation, Layout).
+# The macro placer put the four macros against the bottom edge of the core with their clock
+# pins on it, with or without a fence, and the clock then reached them up to 250 ps after the
+# flops that drive them. The macros are placed by script with their clock pins towards the
+# flops (Implementation, Layout). At 30% the core leaves channels of about 25 um between
+# the macros of a pair.
 ifeq ($(DESIGN_NAME),cit_gbuf_bank)
-export RTLMP_FENCE_LX = 10
-export RTLMP_FENCE_LY = 10
-export RTLMP_FENCE_UX = 161
-export RTLMP_FENCE_UY = 161
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cit_gbuf_bank_macros.tcl
+export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:0-100 -exclude right:0-100
+CORE_UTILIZATION           = 30
 endif

@@ -116,14 +116,14 @@ def read_cost(logs):
 
 def stopped_at(logs):
     # A run without its final report names the last step that wrote a log, and its first error.
-    steps = sorted(logs.glob("*.log")) if logs.is_dir() else []
+    steps = sorted(path for path in logs.glob("*.log") if not path.name.startswith("report_")) if logs.is_dir() else []
     if not steps:
         return "not run"
     last = steps[-1]
     if last.name.startswith("1_"):
         return "layout not started, synthesis only"
     errors = [line.strip() for line in last.read_text(errors="replace").splitlines()
-              if line.startswith("[ERROR") or line.startswith("Command terminated by signal")]
+              if line.startswith(("[ERROR", "Command terminated by signal", "Terminated"))]
     step = last.name.replace(".tmp", "").removesuffix(".log")
     return f"no final report, stopped in {step}" + (f": {errors[0]}" if errors else "")
 
@@ -171,8 +171,15 @@ def evaluate(work, run):
         minutes=seconds / 60,
         memory_gb=peak_kb / 1e6,
     )
-    checks = [unrouted == 0, drc == 0, delayed == ports] + [summary[key] >= 0 for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")]
-    row["pass"] = all(checks)
+    missed = [f"{unrouted} unrouted"] if unrouted else []
+    missed += [f"{drc} DRC"] if drc else []
+    missed += [f"port delays {delayed}/{ports}"] if delayed != ports else []
+    for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
+        if summary[key] < 0:
+            check, corner = key.split("_")
+            missed.append(f"{check} {corner} {summary[key]:+.1f}")
+    row["missed"] = missed
+    row["pass"] = not missed
     return row
 
 
@@ -196,7 +203,7 @@ def main():
         cells = f"{row['synth_cells']}" + (f" + {row['macros']} macros" if row["macros"] else "")
         lines.append((row["unit"], row["build"], row["size"], cells, f"{row['nets']}/{row['unrouted']}",
                       str(row["drc"]), row["ports"], f"{row['wns']:+.1f}", f"{row['whs']:+.1f}", f"{row['minutes']:.0f}",
-                      f"{row['memory_gb']:.1f}", "pass" if row["pass"] else "FAIL"))
+                      f"{row['memory_gb']:.1f}", "pass" if row["pass"] else "FAIL: " + ", ".join(row["missed"])))
     widths = [max(len(line[column]) for line in lines) for column in range(len(header))]
     for line in lines:
         print("  ".join(text.ljust(width) for text, width in zip(line, widths)).rstrip())

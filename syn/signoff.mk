@@ -2,24 +2,38 @@
 # Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part that is laid out in place of a
 # unit past 40,000 cells (Implementation, Layout). cit_rfu_rowsum and cit_post_scale are
 # themselves past 40,000 cells, so only their parts cit_fp32_add, cit_fp32_mul and cit_recip
-# are laid out. Units whose RTL is stable come first, so that a partial run covers the
-# most units.
+# are laid out. A part runs in both builds only if it has a build option of its own. Units
+# whose RTL is stable come first, so that a partial run covers the most units, and the
+# parts of cit_stmu that were last changed come last.
 PNR_RUNS ?= \
   cit_dma@default \
   cit_rfu_rfe@default@cit_rfu \
   cit_fp32_add@default@cit_fmcu_dpu \
   cit_fp32_mul@default@cit_pquant \
   cit_recip@default@cit_pquant \
-  cit_post_recip@default@cit_post \
-  cit_rfu_rfe@minimal@cit_rfu \
   cit_gbuf_slots@default@cit_gbuf \
   cit_gbuf_bank@default@cit_gbuf \
+  cit_post_recip@default@cit_post \
+  cit_rfu_rfe@minimal@cit_rfu \
+  cit_cmd_ring@default@cit_cmd \
+  cit_cmd_ring@minimal@cit_cmd \
+  cit_cmd_regs@default@cit_cmd \
+  cit_cmd_regs@minimal@cit_cmd \
+  cit_cmd_track@default@cit_cmd \
+  cit_cmd_abort@default@cit_cmd \
+  cit_sas_intake@default@cit_sas \
+  cit_sas_issue@default@cit_sas \
+  cit_sas_dispatch@default@cit_sas \
+  cit_sas_flow@default@cit_sas \
+  cit_sas_kvbuf@default@cit_sas \
+  cit_sas_qbuf@default@cit_sas \
   cit_kvq_lane@default@cit_kvq \
-  cit_sas@default \
-  cit_cmd@default \
-  cit_cmd@minimal \
-  cit_stmu@default \
-  cit_stmu@minimal
+  cit_stmu_agen@default@cit_stmu \
+  cit_stmu_trav@default@cit_stmu \
+  cit_stmu_issue@default@cit_stmu \
+  cit_stmu_wtrav@default@cit_stmu \
+  cit_stmu_post@default@cit_stmu \
+  cit_stmu_resid@default@cit_stmu
 
 # The lanes of cit_kvq_lane are identical, and 16 of them are past 40,000 cells, so the
 # part is laid out with 4.
