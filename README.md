@@ -92,7 +92,7 @@ listed under Known issues.
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 90,166 with `cit_fmcu_mid`, +557.4 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
-| `cit_gbuf` (banks, crossbar with request queues, registered alloc ready, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,119.9 ps setup at WC, +67.0 ps hold at BC, 115,353 cells, 64 macros | `make synth-part UNIT=cit_gbuf` |
+| `cit_gbuf` (banks, crossbar with request queues and the quantizer's share, registered alloc ready and decrement inputs, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,101.2 ps setup at WC, from the alloc class port into the allocation ready and the grant register, +7.5 ps hold at BC on the RAM address pins before clock-tree synthesis, 114,327 cells, 64 macros. Before the decrement register: +1,119.9 ps on a decrement input, +7.5 ps hold at BC (+67.0 ps at WC), 115,353 cells | `make synth-part UNIT=cit_gbuf` |
 | `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -482.0 ps setup at WC (missed, 4 endpoints) with the crossbar's request queues, on the slot allocator's decrement inputs (`core_gbuf_dec`, `kvq_gbuf_dec`) through the count update into the registered allocation ready; +9.9 ps hold at BC, 204,594 cells and 64 macros after placement. The old crossbar gave -81.2 ps on its arbitration. The decrement inputs are now registered, and that RTL has not been placed | `make place UNIT=cit_gbuf` |
 | `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, 71,467 cells; `cit_dma` +1,100.5 / +72.8 ps, 31,063 cells | `make synth-part UNIT=...` |
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
