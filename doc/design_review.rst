@@ -434,3 +434,111 @@ checked against the RTL, and the other rows were not.
        as one word. Quantizer, V scales now says so.
      - ``make test-kvq`` with group size 32 and lane maxima that differ per
        lane and key group.
+
+Review of the KV reserve, the quantizer's bank share and the drain rule
+-----------------------------------------------------------------------
+
+The changed sections Tile manager, Lookahead, Global buffer and Quantizer
+(Drops by job tag) of Microarchitecture were reviewed before their RTL, by a
+reviewer who got only the requirements and those sections. The reviewer
+worked the bound on the quantizer's bank share by an exhaustive search over
+the histories of its reads, and the other cases by hand. The first draft of
+the bank share had the quantizer's writes in the round robin and a drop delay
+of 17 cycles. The text that was built gives its writes precedence and a delay
+of 27 cycles, so G1 is answered by a bound that no longer depends on the core
+count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 30 23
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - S1
+     - A hit counts an add, and in the next cycle the idle flag still shows
+       the slot empty, so the tile manager clears the tile's posted count
+       while four posts are unread. Two more hits then pass the room test and
+       the slot count reaches 11.
+     - medium
+     - The global buffer decodes ``gbuf_stmu_kv_idle`` from its count
+       register with no register on the way, so the flag is low from the
+       cycle after an add, and the tile manager takes a counted post off its
+       uncounted posts one cycle after the add. Both checkers assert the
+       timing.
+     - ``make test-gbuf`` (idle after add), ``make test-stmu``
+       (``whole_grid_resident``), ``window_reuse`` and ``window_cover``
+   * - S2
+     - The posted count read as "counts added at the slot" lets two hits
+       pass the room test while the first is still queued, which is the old
+       ``window_244`` overflow.
+     - low
+     - The posted count is raised when a visit leaves the residency stage.
+     - ``window_244``, ``window_cover``
+   * - S3
+     - Lookahead gave the staging slots as the reason why the post queue
+       depth does not matter, while the timed case shows issue waiting for a
+       KV slot in most cycles.
+     - low
+     - The reason is now the KV slot wait.
+     - text only
+   * - S4
+     - Which timed cases ``make test-stmu`` runs was given three ways, and
+       the target-shape case ran only by name.
+     - low
+     - Lookahead and Verification now name the cases the target runs and
+       those that run by name.
+     - text only
+   * - S5
+     - The two owners' copies of Tile manager contradicted each other on the
+       residency and the drain list.
+     - low
+     - The section was joined from the residency text of one and the drain
+       list of the other.
+     - text only
+   * - G1
+     - The drop delay formula of the first draft is one cycle short when
+       ``NUM_CORES + 2`` is odd.
+     - low
+     - The built bound holds for any core count: a DMA head is granted by
+       its 25th cycle at the head and a quantizer write head by its 5th, and
+       ``DROP_DELAY`` is ``5 (NUM_CORES + 1) + 2`` (27).
+     - ``make formal-gbuf_xbar_wait`` (both bounds, reached exactly by the
+       cover run), concurrent twins in ``cit_gbuf_checker``
+   * - G2
+     - A wider slot count is not needed under the tile manager's room rule,
+       and it lengthens the decrement path.
+     - low
+     - The counts stay at ``REF_W`` (3) bits.
+     - the overflow assertion of ``cit_gbuf_checker`` in every test
+   * - G3
+     - The idle flag's timing after an add was not stated.
+     - low
+     - Stated in Global buffer (low from the cycle after an add; idle and
+       free two cycles after the last decrement).
+     - ``make test-gbuf``
+   * - V1
+     - A tag's count of done messages survives an abort between the K and V
+       done messages of a fetch, so the tag's next job starts a fetch before
+       its V is written.
+     - high
+     - Refuted against the RTL: post clears the tag's count in every cycle
+       the drain bit is high, and the quantizer sends no done message for a
+       draining tag. The drain list now says so.
+     - abort_quantizing aborts between the two done messages. No test
+       reuses the tag at once after it
+   * - V2
+     - A tile manager that registers the drain bit sees it one cycle after it
+       falls and stops the tag's next job.
+     - medium
+     - The permission to register the bit was taken out. Every stage reads
+       it in every cycle, and the monitor's rule for the rise cycle is given
+       in Verification as its own sampling rule.
+     - abort tests with the final monitor
+   * - V3
+     - The one-cycle allowance at the rise contradicted Abort drain.
+     - low
+     - Taken out with V2.
+     - text only
