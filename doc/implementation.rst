@@ -2291,7 +2291,8 @@ synthesis, and no whole unit has passed layout yet (Layout, Results).
    * - ``cit_cmd``
      - 71,467
      - fail, stopped by the watchdog at cycle 203,552 with no AXI traffic
-       for 200,000 cycles and both jobs pending
+       for 200,000 cycles and both jobs pending, from a race in the model
+       of the reset flop (below)
      - pass, every control output known through reset and the 64 cycles
        after it
 
@@ -2299,7 +2300,8 @@ The ``gate-reset`` rows are from the previous round, on netlists of the same
 cell counts, and were not run again. The ``gate-test`` builds took 13 minutes
 and 1.3 GB each (``TOP_BUILD_JOBS=2``).
 
-The ``cit_cmd`` netlist does not behave as its RTL. We ran test
+With the platform's cell models the ``cit_cmd`` netlist does not behave as
+its RTL. We ran test
 ``registers`` on the same build, and its first descriptor, which is invalid
 on purpose, never completes.
 
@@ -2310,17 +2312,54 @@ on purpose, never completes.
   and no fetch error was reported.
 
 A halt without ``ERR_STATUS[0]`` means that the entry at the queue head
-carries a fetch error that the descriptor did not have when it arrived. We
-then simulated the RTL and the netlist of ``cit_cmd`` side by side in
-Verilator, with the same random inputs from reset and every flop starting
-at 0. The first difference on a control output comes 13 cycles after reset,
-where the netlist hands a job to the tile manager that the RTL marks invalid
-and answers with a record write. Both point at the flags at the top of
-``desc_entry_t`` in ``cit_cmd_ring`` (``fetch_error``, ``invalid`` and
-``aborted``) between the decode and the queue head. The queue write assigns
-a whole entry and then its ``aborted`` field in the same branch, a pattern
-that no other unit uses. The cause is not yet found, and the side-by-side
-simulation is not yet a make target.
+carries a fetch error that the descriptor did not have when it arrived.
+
+The netlist is right and the simulation model of one flop is not. We
+synthesized ``cit_cmd_ring`` alone with the same flow (``make gate-netlist
+UNIT=cit_cmd_ring``, 37,068 cells) and simulated it beside its RTL in
+Verilator for 20,000 cycles, with the same random inputs (a mix of valid and
+invalid descriptors, aborts, back-pressure and fetch errors) and every flop
+starting at 0. The RTL handed over 782 jobs and 2,495 invalid or aborted
+descriptors.
+
+* With the platform's cell models, the outputs differ from cycle 11 on
+  (19,995 of 20,000 cycles).
+* With every cell replaced by its function from the Liberty files (Yosys
+  ``read_liberty``, then ``flatten``), the same netlist matches the RTL after
+  cycle 13. The only differences before that are in reset, where the flops
+  with an inverted output start at the opposite value, and in
+  ``ring_track_alloc_aborted`` while the queue is still empty, which reads an
+  entry never written and is not used then.
+* The combinational cells of the netlist give the same outputs as their
+  Liberty functions for every input. A chain of two
+  ``DFFASRHQNx1_ASAP7_75t_R`` does not: in Verilator the second flop takes
+  the new output of the first on the same clock edge, so data crosses both
+  at once. Icarus simulates the same chain correctly, and a chain of
+  ``DFFHQx4_ASAP7_75t_R`` has no such race.
+
+``DFFASRHQNx1_ASAP7_75t_R`` is the flop with asynchronous set and reset that
+the flow maps every reset flop to (all 53 of ``cit_cmd_ring``). Its model is
+a user-defined primitive (``altos_dff_sr_0``), which Verilator 5.052 does
+not simulate as Icarus does. In
+``cit_cmd_ring`` the valid bits of the decode and address-range pipelines
+(``stage_valid_q``, ``range_valid_q``) are reset flops in a row, so the
+valid of a descriptor ran ahead of its entry and the queue took an entry of
+zeros. The invalid first descriptor was then handed to the tile manager as
+a job. The queue write that assigns a whole entry and then its ``aborted``
+field is translated right by slang and Yosys: a small module with the
+pattern and the ring netlist above both match their RTL. The RTL is
+therefore unchanged.
+
+Every unit's reset flops map to this cell, so a ``gate-test`` with the
+platform models can fail on any chain of reset flops, and its pass on
+``cit_dma`` does not show that the race is absent there. With a plain model
+of the cell in place of the platform's (an ``always`` block on the clock
+edge and the two asynchronous inputs, set before reset) and the platform's
+models for every other cell, the ring netlist matches its RTL as closely as
+with the Liberty functions.
+``make gate-test UNIT=cit_cmd`` with this model was not run, because no
+build slot came free in time. The model is not yet part of ``GATE_CELLS``,
+and the side-by-side simulation is not a make target.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized

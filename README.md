@@ -102,7 +102,7 @@ the missed targets are listed under Known issues.
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,514,554 cells and 188 macros | `make synth UNIT=cit_core` |
 | `cit_top` linked, four core models, default build | no negative slack at 2,500 ps | with `cit_kvq` and `cit_stmu` left open: +156.6 ps setup at WC, +7.5 ps hold at BC, 10,276,107 cells and 816 macros; paths between units keep at least +2,000.3 ps (operand select into the DPUs), +2,002.3 ps (KV broadcast to four cores), +2,148.1 ps (`cit_sas` to `cit_rfu`), +1,296.1 ps (`cit_rfu` to the accumulator). With `cit_kvq` linked before its timing fix: -830.4 ps, its own miss, not run again since. `cit_stmu` at 30 slots and the minimal build were not run | `make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"` |
 | layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_dma` with its reset fixes passed clock-tree synthesis and global route (+449.2 / +40.7 ps) and its detailed route was stopped after 33 minutes at 8.3 GB. `cit_gbuf_bank` missed after two attempts (-8.2 ps hold at BC after global route, 2,916 router violations after the first detailed-route pass). 8 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles), on the `cit_dma` netlist from before its two reset fixes (one output gate, one tag gated while no burst is open), not run again since. The same test with the `cit_cmd` netlist was not run, for want of a build slot | `make gate-test UNIT=cit_dma` |
+| gate level: `cit_top` with one unit synthesized, smoke test | bit-exact | `cit_dma`: pass (12,337 cycles), on its netlist from before its two reset fixes (one output gate, one tag gated while no burst is open), not run again since. `cit_cmd`: fails with the platform's cell models, whose reset flop races in Verilator (Known issues). With a plain model of that flop the netlist of `cit_cmd_ring` matches its RTL in a side-by-side simulation, and the top-level test with it was not run, for want of a build slot | `make gate-test UNIT=cit_dma`, `UNIT=cit_cmd` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
@@ -192,6 +192,15 @@ with its reason.
   (45,207 and 59,663 cells, past 40,000) were taken off the list, and only
   the FP32 adder, multiplier and reciprocal inside them are laid out
   (Implementation, Layout).
+- `make gate-test UNIT=cit_cmd` fails: in test registers the ring halts on
+  its first descriptor, and in smoke no data moves. The netlist is right.
+  The ASAP7 model of the reset flop `DFFASRHQNx1_ASAP7_75t_R` races in
+  Verilator, so data crosses two of these flops on one clock edge, and the
+  valid bits of the descriptor pipeline in `cit_cmd_ring` run ahead of their
+  entries. Simulated with its cells' Liberty functions, the netlist of
+  `cit_cmd_ring` matches its RTL (Implementation, Gate level). Every unit's
+  reset flops map to this cell, so every gate-level test in Verilator is
+  exposed to the race until `GATE_CELLS` uses a plain model of it.
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
