@@ -129,6 +129,11 @@ queue, issue and post. Dense and windowed jobs share every stage after the
 traversal, and a job starts only when the other traversal has emitted all of
 its fetches.
 
+The default build of the unit meets the 2,500 ps clock after synthesis with
++636.9 ps setup at WC and +35.5 ps hold at BC, in 168,051 cells (``make
+synth-part UNIT=cit_stmu``, with 28 residency entries, two release records
+and a post stage queue of 16). The minimal build was not synthesized.
+
 * The windowed traversal (``cit_stmu_wtrav``) runs each group in three
   steps. It lists the group's query tiles in T-major order with their window
   starts (one tile per cycle), pairs them (one tile per cycle for the
