@@ -1198,8 +1198,8 @@ Results
 The table below is the output of ``make pnr-table`` at the deadline of this
 round, with the rows of earlier rounds added by hand. The machine has 8 cores
 and 24 GB, shared with synthesis runs and Verilator builds at a load average
-of 11 to 14. Every run of this round ran alone among the layouts of this
-branch, with ``SYN_CORES=3`` or 4.
+of 11 to 14. The runs of this round used ``SYN_CORES=3`` (``cit_gbuf_bank``)
+or 4.
 
 * The rows of ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
   ``cit_recip`` and ``cit_gbuf_slots`` are copied from the tables of earlier
@@ -1219,8 +1219,8 @@ branch, with ``SYN_CORES=3`` or 4.
    cit_recip         default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
    cit_gbuf_slots    default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
    cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5259/0           0    526/526      +1306.1      -1.7         37          8.8          FAIL: hold BC -1.7
-   cit_post_recip    default  part of cit_post      30493               -                -    -            -            -            30          1.2          FAIL: no final report, stopped in 5_2_route
-   cit_rfu_rfe       minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_post_recip    default  part of cit_post      30493 + 8 macros    31321/0          0    602/602      +671.5       +5.9         103         10.3         pass
+   cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            2           0.4          FAIL: no final report, stopped in 2_4_floorplan_pdn
    cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
    cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_cmd_regs      default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
@@ -1240,7 +1240,7 @@ branch, with ``SYN_CORES=3`` or 4.
    cit_stmu_wtrav    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_post     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_resid    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 5 of 28 runs pass
+   pnr: 6 of 28 runs pass
 
 The result column names the checks that failed. ``make pnr-table`` counts a
 row that it cannot read as a failure, so the copied rows count as not run in
@@ -1301,12 +1301,15 @@ when the machine ran short of memory.
 The figures after global route stay its best. Its detailed route needs
 about 9 GB and about three hours, with no other run of that size beside it.
 
-``cit_post_recip`` (30,493 cells) was still in its detailed route when the
-table was taken. The clock tree step repaired 128 hold endpoints with 202
-buffers, and global route 132 endpoints with 527 buffers, after which it
-kept +664.2 ps of setup and +0.9 ps of hold as the worst over both corners.
-The first iteration of the detailed route ended with 9,858 violations, and
-the router held 9.7 GB in the second.
+``cit_post_recip`` (30,493 cells and 8 macros) passes, with +21.8 ps of hold
+at WC and +1,064.6 ps of setup at BC. The clock tree step repaired 128 hold
+endpoints with 202 buffers, and global route 132 endpoints with 527 buffers.
+The detailed route needed seven iterations (9,858, 1,527, 1,245, 32, 1, 1 and
+0 violations), 70 minutes and 10.3 GB, the most of any run so far. The worst
+hold path at BC runs from the input ``rfu_post_l`` into ``wdata_in`` of a
+``fakeregfile_64x64`` (+5.9 ps), the same kind of path that misses in
+``cit_gbuf_bank``. The worst setup path inside the unit is in the subtractor
+of the second Newton step of ``u_recip`` (+802.2 ps).
 
 ``cit_recip`` passes, with +99.9 ps of hold at WC and +1,627.2 ps of setup at
 BC. Its worst setup path at WC is inside the subtractor of the first Newton
@@ -1323,8 +1326,10 @@ past 40,000 cells. Both runs were stopped in placement once synthesis had
 given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
 laid out (Sizes), and the rest of their logic is not.
 
-The minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the parts of ``cit_cmd``,
-``cit_sas`` and ``cit_stmu`` were not run, for time. Of the parts, only
+The minimal ``cit_rfu_rfe`` (14,455 cells) was started at 03:06 after
+``cit_post_recip`` and was still running when the table was taken.
+``cit_kvq_lane`` and the parts of ``cit_cmd``, ``cit_sas`` and ``cit_stmu``
+were not run, for time. Of the parts, only
 ``cit_cmd_ring`` has been synthesized (37,068 cells, +853.8 ps of setup at
 WC, ``make synth UNIT=cit_cmd_ring``), so the rest have no cell count yet.
 
@@ -1432,7 +1437,14 @@ synthesized with.
 
 ``gate-test`` builds the harness with Verilator as ``make test-top`` does,
 with random initial values, and runs test smoke (``GATE_TEST``), the smallest
-dense job, bit-exact against the model.
+dense job, bit-exact against the model. Verilator does not simulate the
+platform's model of the reset flop (``DFFASRHQNx1``) correctly. In a chain of
+three such flops a one-cycle pulse moved through two of them on one clock
+edge and never reached the third, while Icarus moved it one flop per edge.
+``gate-test`` therefore compiles the sequential cells without that module and
+a clocked model of it (``dv/gate/cit_gate_dffasr.v``) instead. ``gate-reset``
+keeps the platform's model, which Icarus runs correctly and which carries X
+through reset as the cell library defines it.
 
 ``gate-reset`` needs Icarus, which does not read the RTL. Yosys writes the
 rest of ``cit_top`` as plain Verilog with the unit as a black box, and
@@ -1461,13 +1473,14 @@ synthesis, and no whole unit has passed layout yet (Layout, Results).
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,091
-     - pass, bit-exact, 12,460 cycles in 22.9 s
+     - not known. Passed, bit-exact (12,460 cycles in 22.9 s), with the
+       platform's flop model
      - pass, every control output known through reset and the 64 cycles
        after it
    * - ``cit_cmd``
      - 71,467
-     - fail, stopped by the watchdog at cycle 203,552 with no AXI traffic
-       for 200,000 cycles and both jobs pending
+     - not known. Failed with the platform's flop model, stopped by the
+       watchdog at cycle 203,552 with no AXI traffic for 200,000 cycles
      - pass, every control output known through reset and the 64 cycles
        after it
 
@@ -1475,28 +1488,20 @@ The ``gate-reset`` rows are from the previous round, on netlists of the same
 cell counts, and were not run again. The ``gate-test`` builds took 13 minutes
 and 1.3 GB each (``TOP_BUILD_JOBS=2``).
 
-The ``cit_cmd`` netlist does not behave as its RTL. We ran test
-``registers`` on the same build, and its first descriptor, which is invalid
-on purpose, never completes.
-
-* Expected (RTL): a record with status 1, ``IRQ_STATUS`` 0x5,
-  ``ERR_STATUS`` 0x4 and ``RING_HEAD`` 1.
-* Seen (netlist): no record, the ring halts with ``IRQ_STATUS`` 0x2,
-  ``ERR_STATUS`` 0 and ``RING_HEAD`` 0. The descriptor was read (64 bytes),
-  and no fetch error was reported.
-
-A halt without ``ERR_STATUS[0]`` means that the entry at the queue head
-carries a fetch error that the descriptor did not have when it arrived. We
-then simulated the RTL and the netlist of ``cit_cmd`` side by side in
-Verilator, with the same random inputs from reset and every flop starting
-at 0. The first difference on a control output comes 13 cycles after reset,
-where the netlist hands a job to the tile manager that the RTL marks invalid
-and answers with a record write. Both point at the flags at the top of
-``desc_entry_t`` in ``cit_cmd_ring`` (``fetch_error``, ``invalid`` and
-``aborted``) between the decode and the queue head. The queue write assigns
-a whole entry and then its ``aborted`` field in the same branch, a pattern
-that no other unit uses. The cause is not yet found, and the side-by-side
-simulation is not yet a make target.
+Both ``gate-test`` results were taken with the platform's model of the reset
+flop, before the race above was found, so neither counts. With the netlist
+of ``cit_cmd``, test ``registers`` also failed. Its first descriptor, which is
+invalid on purpose, never completed, and the ring halted with
+``IRQ_STATUS`` 0x2 and ``ERR_STATUS`` 0 instead of writing a record with
+status 1. We then simulated the RTL and the netlist of ``cit_cmd`` side by
+side in Verilator, with the same random inputs from reset and every flop
+starting at 0. The first difference was in the decode pipeline of
+``cit_cmd_ring``, where ``stage_valid_q[2]`` rose one cycle early in the
+netlist. In the netlist that flop takes its D input from
+``stage_valid_q[1]``, exactly as in the RTL, and both are ``DFFASRHQNx1``
+cells. The descriptor then met the wrong pipeline stage, which explains both
+failures. The two runs of ``gate-test`` with the clocked model had not got a
+build slot on the machine by the deadline, and are not run.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
@@ -1562,5 +1567,6 @@ Not run
   most parts of the units past 40,000 cells were not run (Layout, Results).
   ``cit_fmcu_dpu`` and ``cit_cmd`` were placed in an earlier round. The
   clock tree of ``cit_fmcu_dpu`` was built only for its earlier version.
-* At gate level the smoke test passes with ``cit_dma`` and fails with
-  ``cit_cmd``, and the reset check passes with both (Gate level, Results).
+* At gate level the reset check passes with ``cit_dma`` and ``cit_cmd``. The
+  smoke test with either netlist has not been run since the flop model was
+  replaced (Gate level, Results).

@@ -100,8 +100,8 @@ listed under Known issues.
 | `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +847.9 / +30.8 ps (825,608 cells), `cit_rfu` +684.9 / -1.3 ps (742,934 cells, the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells) | `make synth UNIT=...` |
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,514,554 cells and 188 macros | `make synth UNIT=cit_core` |
 | `cit_top` linked, four core models, default build | no negative slack at 2,500 ps | with `cit_kvq` and `cit_stmu` left open: +156.6 ps setup at WC, +7.5 ps hold at BC, 10,276,107 cells and 816 macros; paths between units keep at least +2,000.3 ps (operand select into the DPUs), +2,002.3 ps (KV broadcast to four cores), +2,148.1 ps (`cit_sas` to `cit_rfu`), +1,296.1 ps (`cit_rfu` to the accumulator). With `cit_kvq` linked: -830.4 ps, its own miss. `cit_stmu` at 30 slots and the minimal build were not run | `make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"` |
-| layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_gbuf_bank` with its macros placed by script: every net routed, 0 DRC, +1,306.1 ps setup at WC, -1.7 ps hold at BC (missed after three attempts). `cit_dma` passed global route (+449.2 / +40.7 ps), and its detailed route was stopped twice for memory (third attempt, missed). `cit_post_recip` (30,493 cells) was in its detailed route at the time of writing. `cit_cmd`, `cit_sas` and `cit_stmu` are laid out by their parts, and none of those runs was made. 20 of the 28 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | `cit_dma` (31,091 cells, with its reset fixes): pass, 12,460 cycles. `cit_cmd` (71,467 cells): fail, the ring stops starting descriptors and the watchdog ends the test after 200,000 cycles without AXI traffic (Known issues) | `make gate-test UNIT=cit_dma`, `UNIT=cit_cmd` |
+| layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_post_recip` (+671.5 / +5.9 ps), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_gbuf_bank` with its macros placed by script: every net routed, 0 DRC, +1,306.1 ps setup at WC, -1.7 ps hold at BC (missed after three attempts). `cit_dma` passed global route (+449.2 / +40.7 ps), and its detailed route was stopped twice for memory (third attempt, missed). The minimal `cit_rfu_rfe` was still running at the time of writing. `cit_cmd`, `cit_sas` and `cit_stmu` are laid out by their parts, and none of those runs was made. 19 of the 28 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
+| gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | not known. Verilator does not simulate the platform's reset flop model correctly (two flops of a chain move on one edge), so the earlier results with `cit_dma` (pass) and `cit_cmd` (fail) do not count. `gate-test` now uses a clocked model of that cell, and its runs with `cit_dma` and `cit_cmd` had not got a build slot by the time of writing | `make gate-test UNIT=cit_dma`, `UNIT=cit_cmd` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
@@ -168,31 +168,31 @@ with its reason.
   change is not made. The allocation ready is a flop, so a request for a
   class without a free slot waits one more cycle and two allocations are at
   least two cycles apart.
-- Layout is met for five of the 28 runs of `make pnr`: `cit_recip`,
-  `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and `cit_fp32_mul`.
-  `cit_gbuf_bank` missed after three attempts. With its macros placed by
-  script (`syn/cit_gbuf_bank_macros.tcl`) it is routed with no DRC violation
-  and meets setup, but hold at BC misses by 1.7 ps on the write data into one
-  macro, whose clock arrives 33 ps after the flop that the input delays refer
-  to. A hold margin for the repair after global route was not tried.
-  `cit_dma` missed after three attempts. Its detailed route needs about
-  9 GB for about three hours, and on this shared machine it was stopped
-  twice in its first iteration when memory ran short, so its figures after
-  global route (+449.2 / +40.7 ps) are its best. `cit_post_recip` was still
-  routing at the time of writing. The minimal `cit_rfu_rfe`, `cit_kvq_lane`
-  at 4 of 16 lanes and the parts of `cit_cmd`, `cit_sas` and `cit_stmu`
-  (80,000 to 150,000 cells, laid out by their parts, see Implementation,
-  Layout) were not run, for time. `cit_rfu_rowsum` and `cit_post_scale`
-  (45,207 and 59,663 cells, past 40,000) are covered only by the FP32 adder,
-  multiplier and reciprocal inside them.
-- The `cit_cmd` netlist does not match its RTL at gate level (`make gate-test
-  UNIT=cit_cmd`). In test registers its first descriptor, invalid on
-  purpose, should complete with a record of status 1, `IRQ_STATUS` 0x5 and
-  `ERR_STATUS` 0x4. With the netlist the ring halts instead (`IRQ_STATUS`
-  0x2, `ERR_STATUS` 0, `RING_HEAD` 0), and in smoke no AXI traffic follows
-  the descriptor reads. The flags at the top of the descriptor queue entries
-  of `cit_cmd_ring` are the suspects (Implementation, Gate level). The cause
-  is not found, and the RTL tests are not affected.
+- Layout is met for six of the 28 runs of `make pnr`: `cit_recip`,
+  `cit_post_recip`, `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and
+  `cit_fp32_mul`. `cit_gbuf_bank` missed after three attempts. With its
+  macros placed by script (`syn/cit_gbuf_bank_macros.tcl`) it is routed with
+  no DRC violation and meets setup, but hold at BC misses by 1.7 ps on the
+  write data into one macro, whose clock arrives 33 ps after the flop that
+  the input delays refer to. A hold margin for the repair after global route
+  was not tried. `cit_dma` missed after three attempts. Its detailed route
+  needs about 9 GB for about three hours, and on this shared machine it was
+  stopped twice in its first iteration when memory ran short, so its figures
+  after global route (+449.2 / +40.7 ps) are its best. The minimal
+  `cit_rfu_rfe` was still running at the time of writing. `cit_kvq_lane` at
+  4 of 16 lanes and the parts of `cit_cmd`, `cit_sas` and `cit_stmu` (80,000
+  to 150,000 cells, laid out by their parts, see Implementation, Layout) were
+  not run, for time. `cit_rfu_rowsum` and `cit_post_scale` (45,207 and
+  59,663 cells, past 40,000) are covered only by the FP32 adder, multiplier
+  and reciprocal inside them.
+- The gate-level smoke test has no valid result. Verilator moves a pulse
+  through two flops of a chain on one clock edge with the platform's model of
+  the reset flop `DFFASRHQNx1`, which Icarus does not. With that model the
+  `cit_dma` netlist passed and the `cit_cmd` netlist failed, the latter
+  because a decode pipeline in `cit_cmd_ring` skipped a stage. `make
+  gate-test` now compiles a clocked model of that cell
+  (`dv/gate/cit_gate_dffasr.v`), and was not run again with it for want of a
+  build slot (Implementation, Gate level).
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
