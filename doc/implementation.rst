@@ -1329,9 +1329,9 @@ laid out (Sizes), and the rest of their logic is not.
 The minimal ``cit_rfu_rfe`` (14,455 cells) was started at 03:06 after
 ``cit_post_recip`` and was still running when the table was taken.
 ``cit_kvq_lane`` and the parts of ``cit_cmd``, ``cit_sas`` and ``cit_stmu``
-were not run, for time. Of the parts, only
-``cit_cmd_ring`` has been synthesized (37,068 cells, +853.8 ps of setup at
-WC, ``make synth UNIT=cit_cmd_ring``), so the rest have no cell count yet.
+were not run, for time. Of these parts only ``cit_cmd_ring`` has been
+synthesized (37,068 cells, +853.8 ps of setup at WC, ``make synth
+UNIT=cit_cmd_ring``), so the rest have no cell count yet.
 
 ``make place UNIT=cit_gbuf`` ran on its own and took 3.5 hours. With the
 crossbar's request queues it misses by 482.0 ps at WC on four endpoints, all
@@ -1499,9 +1499,9 @@ starting at 0. The first difference was in the decode pipeline of
 ``cit_cmd_ring``, where ``stage_valid_q[2]`` rose one cycle early in the
 netlist. In the netlist that flop takes its D input from
 ``stage_valid_q[1]``, exactly as in the RTL, and both are ``DFFASRHQNx1``
-cells. The descriptor then met the wrong pipeline stage, which explains both
-failures. The two runs of ``gate-test`` with the clocked model had not got a
-build slot on the machine by the deadline, and are not run.
+cells. A descriptor then leaves the decode pipeline one cycle ahead of its
+results, which fits both failures. The two runs of ``gate-test`` with the
+clocked model had not got a build slot on the machine by the deadline.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
