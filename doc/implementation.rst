@@ -1220,7 +1220,7 @@ or 4.
    cit_gbuf_slots    default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
    cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5259/0           0    526/526      +1306.1      -1.7         37          8.8          FAIL: hold BC -1.7
    cit_post_recip    default  part of cit_post      30493 + 8 macros    31321/0          0    602/602      +671.5       +5.9         103         10.3         pass
-   cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            2           0.4          FAIL: no final report, stopped in 2_4_floorplan_pdn
+   cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            9           0.7          FAIL: no final report, stopped in 5_2_route
    cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
    cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_cmd_regs      default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
@@ -1327,7 +1327,9 @@ given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
 laid out (Sizes), and the rest of their logic is not.
 
 The minimal ``cit_rfu_rfe`` (14,455 cells) was started at 03:06 after
-``cit_post_recip`` and was still running when the table was taken.
+``cit_post_recip`` and was still running when the table was taken. Its
+detailed route had been through three iterations (4,169, 606 and 481
+violations) at 03:45.
 ``cit_kvq_lane`` and the parts of ``cit_cmd``, ``cit_sas`` and ``cit_stmu``
 were not run, for time. Of these parts only ``cit_cmd_ring`` has been
 synthesized (37,068 cells, +853.8 ps of setup at WC, ``make synth
