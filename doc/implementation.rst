@@ -2022,8 +2022,8 @@ Results
 The table below is the output of ``make pnr-table`` at the deadline of this
 round, with the rows of earlier rounds added by hand. The machine has 8 cores
 and 24 GB, shared with synthesis runs and Verilator builds at a load average
-of 11 to 14. Every run of this round ran alone among the layouts of this
-branch, with ``SYN_CORES=3`` or 4.
+of 11 to 14. The runs of this round used ``SYN_CORES=3`` (``cit_gbuf_bank``)
+or 4.
 
 * The rows of ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
   ``cit_recip`` and ``cit_gbuf_slots`` are copied from the tables of earlier
@@ -2043,8 +2043,8 @@ branch, with ``SYN_CORES=3`` or 4.
    cit_recip         default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
    cit_gbuf_slots    default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
    cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5259/0           0    526/526      +1306.1      -1.7         37          8.8          FAIL: hold BC -1.7
-   cit_post_recip    default  part of cit_post      30493               -                -    -            -            -            30          1.2          FAIL: no final report, stopped in 5_2_route
-   cit_rfu_rfe       minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_post_recip    default  part of cit_post      30493 + 8 macros    31321/0          0    602/602      +671.5       +5.9         103         10.3         pass
+   cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            9           0.7          FAIL: no final report, stopped in 5_2_route
    cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
    cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_cmd_regs      default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
@@ -2064,7 +2064,7 @@ branch, with ``SYN_CORES=3`` or 4.
    cit_stmu_wtrav    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_post     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_resid    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 5 of 28 runs pass
+   pnr: 6 of 28 runs pass
 
 The result column names the checks that failed. ``make pnr-table`` counts a
 row that it cannot read as a failure, so the copied rows count as not run in
@@ -2125,12 +2125,15 @@ when the machine ran short of memory.
 The figures after global route stay its best. Its detailed route needs
 about 9 GB and about three hours, with no other run of that size beside it.
 
-``cit_post_recip`` (30,493 cells) was still in its detailed route when the
-table was taken. The clock tree step repaired 128 hold endpoints with 202
-buffers, and global route 132 endpoints with 527 buffers, after which it
-kept +664.2 ps of setup and +0.9 ps of hold as the worst over both corners.
-The first iteration of the detailed route ended with 9,858 violations, and
-the router held 9.7 GB in the second.
+``cit_post_recip`` (30,493 cells and 8 macros) passes, with +21.8 ps of hold
+at WC and +1,064.6 ps of setup at BC. The clock tree step repaired 128 hold
+endpoints with 202 buffers, and global route 132 endpoints with 527 buffers.
+The detailed route needed seven iterations (9,858, 1,527, 1,245, 32, 1, 1 and
+0 violations), 70 minutes and 10.3 GB, the most of any run so far. The worst
+hold path at BC runs from the input ``rfu_post_l`` into ``wdata_in`` of a
+``fakeregfile_64x64`` (+5.9 ps), the same kind of path that misses in
+``cit_gbuf_bank``. The worst setup path inside the unit is in the subtractor
+of the second Newton step of ``u_recip`` (+802.2 ps).
 
 ``cit_recip`` passes, with +99.9 ps of hold at WC and +1,627.2 ps of setup at
 BC. Its worst setup path at WC is inside the subtractor of the first Newton
@@ -2147,10 +2150,14 @@ past 40,000 cells. Both runs were stopped in placement once synthesis had
 given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
 laid out (Sizes), and the rest of their logic is not.
 
-The minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the parts of ``cit_cmd``,
-``cit_sas`` and ``cit_stmu`` were not run, for time. Of the parts, only
-``cit_cmd_ring`` has been synthesized (37,068 cells, +853.8 ps of setup at
-WC, ``make synth UNIT=cit_cmd_ring``), so the rest have no cell count yet.
+The minimal ``cit_rfu_rfe`` (14,455 cells) was started at 03:06 after
+``cit_post_recip`` and was still running when the table was taken. Its
+detailed route had been through three iterations (4,169, 606 and 481
+violations) at 03:45.
+``cit_kvq_lane`` and the parts of ``cit_cmd``, ``cit_sas`` and ``cit_stmu``
+were not run, for time. Of these parts only ``cit_cmd_ring`` has been
+synthesized (37,068 cells, +853.8 ps of setup at WC, ``make synth
+UNIT=cit_cmd_ring``), so the rest have no cell count yet.
 
 ``make place UNIT=cit_gbuf`` ran on its own and took 3.5 hours. With the
 crossbar's request queues it misses by 482.0 ps at WC on four endpoints, all
@@ -2256,7 +2263,14 @@ synthesized with.
 
 ``gate-test`` builds the harness with Verilator as ``make test-top`` does,
 with random initial values, and runs test smoke (``GATE_TEST``), the smallest
-dense job, bit-exact against the model.
+dense job, bit-exact against the model. Verilator does not simulate the
+platform's model of the reset flop (``DFFASRHQNx1``) correctly. In a chain of
+three such flops a one-cycle pulse moved through two of them on one clock
+edge and never reached the third, while Icarus moved it one flop per edge.
+``gate-test`` therefore compiles the sequential cells without that module and
+a clocked model of it (``dv/gate/cit_gate_dffasr.v``) instead. ``gate-reset``
+keeps the platform's model, which Icarus runs correctly and which carries X
+through reset as the cell library defines it.
 
 ``gate-reset`` needs Icarus, which does not read the RTL. Yosys writes the
 rest of ``cit_top`` as plain Verilog with the unit as a black box, and
@@ -2285,14 +2299,14 @@ synthesis, and no whole unit has passed layout yet (Layout, Results).
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,091
-     - pass, bit-exact, 12,460 cycles in 22.9 s
+     - not known. Passed, bit-exact (12,460 cycles in 22.9 s), with the
+       platform's flop model
      - pass, every control output known through reset and the 64 cycles
        after it
    * - ``cit_cmd``
      - 71,467
-     - fail, stopped by the watchdog at cycle 203,552 with no AXI traffic
-       for 200,000 cycles and both jobs pending, from a race in the model
-       of the reset flop (below)
+     - not known. Failed with the platform's flop model, stopped by the
+       watchdog at cycle 203,552 with no AXI traffic for 200,000 cycles
      - pass, every control output known through reset and the 64 cycles
        after it
 
@@ -2357,9 +2371,10 @@ of the cell in place of the platform's (an ``always`` block on the clock
 edge and the two asynchronous inputs, set before reset) and the platform's
 models for every other cell, the ring netlist matches its RTL as closely as
 with the Liberty functions.
-``make gate-test UNIT=cit_cmd`` with this model was not run, because no
-build slot came free in time. The model is not yet part of ``GATE_CELLS``,
-and the side-by-side simulation is not a make target.
+``make gate-test`` now simulates that cell with a clocked model
+(``dv/gate/cit_gate_dffasr.v``). Its runs for ``cit_dma`` and ``cit_cmd``
+had not got a build slot by the deadline, so neither unit has a gate-level
+smoke result that counts. The side-by-side simulation is not a make target.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
@@ -2425,5 +2440,6 @@ Not run
   most parts of the units past 40,000 cells were not run (Layout, Results).
   ``cit_fmcu_dpu`` and ``cit_cmd`` were placed in an earlier round. The
   clock tree of ``cit_fmcu_dpu`` was built only for its earlier version.
-* At gate level the smoke test passes with ``cit_dma`` and fails with
-  ``cit_cmd``, and the reset check passes with both (Gate level, Results).
+* At gate level the reset check passes with ``cit_dma`` and ``cit_cmd``. The
+  smoke test with either netlist has not been run since the flop model was
+  replaced (Gate level, Results).
