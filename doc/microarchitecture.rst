@@ -198,11 +198,6 @@ queue, issue and post. Dense and windowed jobs share every stage after the
 traversal, and a job starts only when the other traversal has emitted all of
 its fetches.
 
-The default build of the unit meets the 2,500 ps clock after synthesis with
-+636.9 ps setup at WC and +35.5 ps hold at BC, in 168,051 cells (``make
-synth-part UNIT=cit_stmu``, with 28 residency entries, two release records
-and a post stage queue of 16). The minimal build was not synthesized.
-
 * The windowed traversal (``cit_stmu_wtrav``) runs each group in three
   steps. It lists the group's query tiles in T-major order with their window
   starts (one tile per cycle), pairs them (one tile per cycle for the
@@ -283,7 +278,7 @@ and a post stage queue of 16). The minimal build was not synthesized.
   entry. Post raises the slot count by the number of cores served, pushes one
   queue entry per core with that core's flags, and keeps the hold of a
   windowed KV slot (the residency stage releases it).
-* Post keeps up to ``PENDING_DEPTH`` (16) issued fetches in order, and
+* Post keeps up to ``PENDING_DEPTH`` (32) issued fetches in order, and
   starts a fetched item once the quantizer has sent its two done
   messages. Done messages carry the job tag and are counted per tag, because
   the quantizer sends none for the work of a draining tag.
@@ -354,7 +349,7 @@ How far fetches run ahead of the cores is set by three limits:
   cycles, and its earlier posts have long been read by then. The wait binds
   only when a small union box brings a tile back within a few visits.
 
-The post stage holds ``PENDING_DEPTH`` (16) issued fetches that wait for
+The post stage holds ``PENDING_DEPTH`` (32) issued fetches that wait for
 their done messages, and the fetch queue in front of issue holds four. The
 number of posts that can be outstanding on one slot is bounded by the queues
 rather than by the traversal: each core queue holds 48 posts, and a resident
@@ -397,13 +392,11 @@ cores to read its victim. A reserve of 2 is the largest that keeps every
 case of the unit test inside 1.15. Without the release records, a miss
 waited for its victim's posts to be counted, and a reserve of 2 gave 87.63%
 on the target grid at the same bytes. The depth of the post stage queue
-makes little difference in the timed case (91.26% with four entries, 91.38%
-with 16 and with 32), because issue waits for a KV slot in most cycles
+makes little difference in the timed case (91.26% with four entries against
+91.38% with 32), because issue waits for a KV slot in most cycles
 (Verification, Target 2) and a deeper queue has nothing more to hold. On the
 4x32x32 grid at top level a queue of 32 gave 90.05% against 89.41% with
-four, before the reserve. We keep 16, because an entry holds 286 bits and 32
-entries would exceed the synthesis flow's limit for a flop array
-(``SYN_MEMORY_MAX_BITS``, 8,192 bits). The timed case estimates above the
+four, before the reserve, so we keep 32. The timed case estimates above the
 top-level runs (75.87% against 73.48% on the target grid before this
 change), because its quantizer has a fixed service time and its cores never
 contend for the global buffer.

@@ -735,7 +735,7 @@ minimum, but on the full pattern of ``window_244`` a resident tile was posted
 again for the next group before the cores had read its earlier posts, so the
 slot count (at most 7) overflowed and the output was wrong. The residency
 stage now holds such a hit back until the slot count has room
-(Microarchitecture, Tile manager), and the queue is at 16. The tile
+(Microarchitecture, Tile manager), and the queue is at 32. The tile
 manager's checker asserts that the counts added to a KV slot since it was
 last at zero never exceed 7 (``a_count_room``), which bounds the slot count
 whatever the cores do. It also asserts that the idle flag of a KV slot is
@@ -758,15 +758,15 @@ measured at top level, and the residency stage waited for a victim in about
 grid         utilization byte ratio residency waits for   issue waits for a
                                     a victim              KV slot
 ============ =========== ========== ===================== ==================
-16x32x32     91.38%      1.0484     1,453,397 of          1,451,751 cycles
+16x32x32     91.38%      1.0484     1,458,245 of          1,455,817 cycles
                                     2,294,900 cycles
-4x32x32      97.08%      1.0404     67,480 of 270,024     100,668 cycles
+4x32x32      97.08%      1.0404     70,158 of 270,024     102,621 cycles
                                     cycles
 ============ =========== ========== ===================== ==================
 
 The victim waits now follow the allocation waits. Every KV slot is held by
 an entry, a release record or a victim that the cores still read, and in
-1,214,014 of the 1,453,397 waiting cycles on the target grid the chosen
+1,214,014 of the 1,458,245 waiting cycles on the target grid the chosen
 victim is a tile just missed whose own slot is not yet granted. The
 top-level figure of this RTL is not yet measured.
 

@@ -31,7 +31,7 @@ module cit_stmu_post
     output logic    [NUM_JOB_TAGS-1:0] holds
 );
 
-  localparam int unsigned PENDING_DEPTH = 16;
+  localparam int unsigned PENDING_DEPTH = 32;
   localparam int unsigned QUEUE_DEPTH = 48;  // more than the Q and KV slots a core can hold
   localparam int unsigned DONE_W = $clog2(2 * PENDING_DEPTH + 1);
   localparam int unsigned Q_INDEX_W = $clog2(NUM_Q_SLOTS);
