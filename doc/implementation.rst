@@ -394,9 +394,11 @@ sign-off does:
   ``SYNTH_MEMORY_MAX_BITS``, meant to catch a RAM that should have been a
   macro. Every RAM here sits behind a wrapper, so what Yosys still infers is
   a FIFO or a small store kept as flops. ``syn/syn.mk`` raises the limit to
-  8,192 bits because the write queue of the quantizer's packer
+  16,384 bits because the write queue of the quantizer's packer
   (``u_quant.u_pack.u_write_fifo``, 16 x 274 bits) is above the flow's
-  default of 4,096. The limit changes no netlist.
+  default of 4,096 and the pending posts of the tile manager
+  (``cit_stmu_post``, 32 x 286 bits) are above 8,192. The limit changes no
+  netlist.
 * Each part netlist is timed alone against the port budget of the SDC, with
   its black boxes left open.
 * The part netlists are linked into one hierarchical netlist and timed in
@@ -579,6 +581,51 @@ part run of a unit without parts. Every other netlist was synthesized here
 from e541185 (branch ``wt-synth``, whose later commits change only the flow
 scripts and documents).
 
+The links were then made again on the RTL of e8e9dc9, which changes
+``cit_gbuf`` (registered decrement inputs, the quantizer's bank share),
+``cit_stmu`` (two KV slots kept out of residency, 32 pending posts),
+``cit_rfu`` and ``cit_post`` (buffers on register-file macros) and
+``cit_kvq`` (the timing fix). Each part netlist of those links came from the
+run below. Before a netlist was imported, the sources of its unit were
+compared with e8e9dc9 (``git diff``).
+
+.. list-table:: Part netlists of the final links
+   :header-rows: 1
+
+   * - Part
+     - RTL
+     - Run
+   * - ``cit_fmcu_dpu``, ``cit_fmcu``, ``cit_rfu_rfe``, ``cit_fp32_mul``,
+       ``cit_recip``, ``cit_pquant``, ``cit_sas``, ``cit_dma``, ``cit_cmd``,
+       and the own logic of ``cit_core`` and ``cit_top``
+     - e541185, whose sources of these units are those of e8e9dc9
+     - the part runs above, both builds, with their part timing
+   * - ``cit_gbuf``
+     - 3507a58, the same ``cit_gbuf`` sources as e8e9dc9
+     - ``make synth-part UNIT=cit_gbuf`` in another build folder, imported
+   * - ``cit_kvq``
+     - cb8f939
+     - ``make synth-part UNIT=cit_kvq``, imported
+   * - ``cit_rfu`` and ``cit_post``, default build
+     - 54efffe, the same sources as e8e9dc9
+     - ``make synth-part`` in another build folder, imported
+   * - ``cit_stmu``, both builds, and ``cit_rfu`` and ``cit_post``, minimal
+       build
+     - e8e9dc9
+     - ``make synth-part`` here
+
+Two source differences remain, and neither was synthesized again for want of
+time:
+
+* ``cit_kvq`` of cb8f939 differs from e8e9dc9 only in the constant
+  ``DROP_DELAY`` of ``cit_kvq_work``, the cycles a draining tag waits for its
+  last landing (13 before, 27 now). The drain age counter of each job tag
+  therefore has 5 bits in the RTL and 4 in the netlist, a few flops and
+  compare gates per tag, on paths far from the worst ones.
+* ``cit_ram_1r1w`` now takes its flop limit as a parameter with the old
+  value as its default. Only the inverse table of ``cit_post`` sets it, so
+  the netlists of the other parts are unchanged by it.
+
 .. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
 
@@ -611,12 +658,12 @@ scripts and documents).
      - +47.6
      - 47 s, 0.2 GB
    * - ``cit_rfu``, own logic
-     - 493,697 and 24 macros
-     - +684.9
+     - 113,957 and 32 macros
+     - +629.9
      - +70.3
-     - +1,437.1
+     - +1,411.7
      - +19.1
-     - 11 min 15 s, 1.6 GB
+     - 4 min 28 s, 0.5 GB, imported
    * - ``cit_fp32_mul``
      - 4,845
      - +856.5
@@ -632,12 +679,12 @@ scripts and documents).
      - +48.8
      - 1 min 48 s, 0.2 GB
    * - ``cit_post``, own logic
-     - 464,629 and 8 macros
-     - +950.0
+     - 92,813 and 17 macros
+     - +1,039.7
      - +15.1
-     - +1,407.4
-     - +7.2
-     - 23 min 1 s, 1.5 GB, imported
+     - +1,407.3
+     - -2.0
+     - 2 min 34 s, 0.4 GB, imported
    * - ``cit_pquant``, own logic
      - 30,290 and 8 macros
      - +1,242.5
@@ -660,12 +707,12 @@ scripts and documents).
      - +50.1
      - 2 s, 0.2 GB
    * - ``cit_gbuf``
-     - 115,353 and 64 macros
-     - +1,119.9
-     - +67.0
-     - +1,583.4
+     - 114,327 and 64 macros
+     - +1,101.2
+     - +59.6
+     - +1,573.3
      - +7.5
-     - 1 min 47 s, 0.5 GB
+     - 1 min 46 s, 0.5 GB, imported
    * - ``cit_dma``
      - 31,091
      - +1,001.1
@@ -681,12 +728,12 @@ scripts and documents).
      - +36.2
      - 7 min 35 s, 0.8 GB, imported
    * - ``cit_stmu``
-     - 148,978
-     - +695.1
-     - +58.9
-     - +1,135.7
-     - +34.4
-     - 4 min 42 s, 0.7 GB
+     - 193,085
+     - +721.7
+     - +57.8
+     - +1,137.1
+     - +34.2
+     - 10 min 7 s, 0.7 GB
    * - ``cit_kvq``
      - 756,705 and 17 macros
      - -830.4
@@ -727,19 +774,19 @@ scripts and documents).
      - +47.6
      - 1 min 2 s, 0.2 GB
    * - ``cit_rfu``, own logic
-     - 493,697 and 24 macros
-     - +684.9
+     - 113,957 and 32 macros
+     - +629.9
      - +70.3
-     - +1,437.1
+     - +1,411.7
      - +19.1
-     - 10 min 51 s, 1.5 GB
+     - 8 min 15 s, 0.5 GB
    * - ``cit_post``, own logic
-     - 406,808 and 8 macros
-     - +1,303.2
+     - 46,686 and 16 macros
+     - +1,267.7
      - +15.1
-     - +1,405.5
+     - +1,389.7
      - +7.2
-     - 25 min 8 s, 1.3 GB
+     - 3 min 14 s, 0.2 GB
    * - ``cit_core``, own logic
      - 35
      - +2,312.9
@@ -755,12 +802,12 @@ scripts and documents).
      - +36.2
      - 5 min 18 s, 0.7 GB
    * - ``cit_stmu``
-     - 64,617
-     - +677.3
-     - +58.9
-     - +1,176.5
+     - 93,655
+     - +761.9
+     - +57.0
+     - +1,190.1
      - +34.9
-     - 3 min 0 s, 0.3 GB
+     - 5 min 53 s, 0.4 GB
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
@@ -771,7 +818,11 @@ scripts and documents).
 
 ``make synth-part UNIT=<part>`` gives each row, with ``SYN_BUILD=minimal``
 for the second table, and the parts that are the same in both builds appear
-in the first table only. A part timed alone sees every input 500 ps after
+in the first table only. The rows of ``cit_gbuf``, ``cit_stmu``, ``cit_rfu``
+and ``cit_post`` are for the RTL of e8e9dc9 and the others for e541185, with
+the same sources (Part netlists of the final links). The figures of
+``cit_rfu`` and ``cit_post`` before their buffers moved to macros are given
+in Area. A part timed alone sees every input 500 ps after
 the clock edge, so its figures are the port budget's and not the block's.
 The first ``cit_kvq`` row is for the RTL of e541185 and the second for the
 timing fix that the linked runs read. No other part misses 2,500 ps. The
@@ -798,19 +849,18 @@ through one FP32 package function. Its worst path is inside the DPU, from
 the same size in both builds, because ``HAS_SKIP`` acts in its exponent
 units.
 
-``cit_stmu`` with 30 KV slots keeps +695.1 ps in the default build, from the
-windowed traversal's query pair register
-``g_window.u_wtrav.query_pair_q[0]`` through 36 cells into its visit output
-register ``g_window.u_wtrav.out_visit[367]``. Its next paths run from the
-job port ``cmd_stmu_job`` into the drain operation register (+725.1 ps)
-and from the address generator's head product register into
-``u_agen.first_head_q`` (+733.5 ps). The drain input ``cmd_unit_drain``
-reaches the slot operation output ``stmu_gbuf_slot_op`` through 19 cells
-without a register (+746.1 ps alone). In the minimal build the windowed
-traversal and residency are absent, which leaves 64,617 cells, and the
-worst path runs from the issue stage's pending register
-``u_issue.pending[267]`` to the work output ``stmu_kvq_work`` (+677.3 ps,
-31 cells). Hold is met by +34.4 ps and +34.9 ps.
+``cit_stmu`` keeps +721.7 ps in the default build, from the job port
+``cmd_stmu_job`` through 33 cells into the drain operation register
+``drain_op``. The next paths run from the read pointer of the pending queue
+(``u_post.u_pending_fifo.read_ptr``) and from the drain input
+``cmd_unit_drain`` to the slot operation output ``stmu_gbuf_slot_op``
+without a register (+724.5 ps and +751.8 ps alone). The unit grows from
+148,978 to 193,085 cells with the 32-entry pending queue and the KV reserve
+of residency. In the minimal build the windowed traversal and residency are
+absent, so the pending queue alone adds 29,038 cells there (93,655 against
+64,617 before), and the worst path
+runs from the job valid port ``cmd_stmu_job_valid`` through 30 cells into
+``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps.
 
 ``cit_kvq`` was first synthesized whole on the RTL of this release, with its
 multipliers and reciprocal as parts as the flow defines them (``make
