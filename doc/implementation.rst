@@ -529,9 +529,9 @@ The timing is taken before placement, and three things follow from that:
   ``CORE_ID`` of ``cit_core``, which its logic does not use.
 
 The whole netlist does not fit in the memory of these machines. A linked
-core is 2.5 million cells and the block 11.5 million, and
+core is 1.8 million cells and the block 8.5 million, and
 ``make synth UNIT=cit_fmcu`` (844,832 cells) already peaked at 4.1 GB in
-OpenSTA, so the block would need about 55 GB against the 24 GB of the
+OpenSTA, so the block would need about 41 GB against the 24 GB of the
 machine. ``make synth UNIT=cit_top`` therefore links and times one core on
 its own (``make synth UNIT=cit_core``), writes a timing model of the core's
 ports at each corner with ``write_timing_model``, and times ``cit_top`` with
@@ -943,9 +943,9 @@ arc as after them.
 Linked runs
 ~~~~~~~~~~~
 
-The block is about 11.5 million cells, and linking one FMCU (844,832 cells)
+The block is about 8.5 million cells, and linking one FMCU (844,832 cells)
 took 4.1 GB in OpenSTA. Scaled by cells the whole block would need about
-55 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
+41 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
 times the block with timing models, as described above: ``cit_fmcu``,
 ``cit_rfu`` and ``cit_post`` are linked on their own and join ``cit_core``
 as models, and the linked core joins ``cit_top`` as a model, four times.
@@ -972,82 +972,77 @@ runs.
      - +30.8
      - 7 min 53 s, 4.1 GB
    * - ``make synth UNIT=cit_rfu``, 17 exponent units
-     - 742,934 and 24 macros
-     - +684.9
-     - +48.9
-     - +1,437.1
-     - -1.3
-     - 9 min 50 s, 3.8 GB
+     - 363,194 and 32 macros
+     - +629.9
+     - +50.3
+     - +1,411.7
+     - -0.5
+     - 6 min 44 s, 1.9 GB
    * - ``make synth UNIT=cit_rfu SYN_BUILD=minimal``
-     - 739,415 and 24 macros
-     - +684.9
-     - +48.9
-     - +1,437.1
-     - -1.3
-     - 7 min 47 s, 3.8 GB
+     - 359,675 and 32 macros
+     - +629.9
+     - +50.3
+     - +1,411.7
+     - -0.5
+     - 6 min 38 s, 1.9 GB
    * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
-     - 679,207 and 8 macros
-     - +170.2
+     - 307,391 and 17 macros
+     - +1,039.7
      - +15.1
-     - +1,407.4
+     - +1,407.3
+     - -2.0
+     - 6 min 55 s, 1.6 GB
+   * - ``make synth UNIT=cit_post SYN_BUILD=minimal``, 16 multipliers and 1
+       reciprocal
+     - 149,131 and 16 macros
+     - +1,135.6
+     - +15.1
+     - +1,389.7
      - +7.2
-     - 18 min 49 s, 3.5 GB
-   * - ``make synth UNIT=cit_post SYN_BUILD=minimal``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 3 min 50 s, 0.9 GB
    * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
-     - 2,533,778 and 188 macros
+     - 1,782,222 and 205 macros
      - +25.4
-     - +47.7
+     - +47.4
      - +1,306.9
      - +2.4
-     - 1 min 56 s, 1.5 GB
+     - 3 min 28 s, 1.5 GB
    * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 1,620,443 and 204 macros
+     - +25.4
+     - +47.1
+     - +1,272.2
+     - +2.4
+     - 2 min 40 s, 1.5 GB
    * - ``make synth UNIT=cit_top``, four core models
-     - 11,482,228 and 833 macros
+     - 8,519,085 and 901 macros
      - +156.6
      - +47.7
      - +1,369.5
      - -2.0
-     - 5 min 15 s, 6.3 GB
+     - not recorded
    * - ``make synth UNIT=cit_top SYN_BUILD=minimal``, four core models
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``make synth UNIT=cit_core SYN_LINK_OPEN="cit_fmcu cit_rfu cit_post"``, both builds
-     - 266,808 and 156 macros
-     - +25.4
-     - +58.5
-     - +1,570.9
-     - +2.4
-     - 1 min 24 s, 1.4 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_core cit_kvq"``
-     - 366,900 and 64 macros
-     - +453.8
-     - +48.3
-     - +1,531.7
-     - +7.5
-     - 52 s, 1.9 GB
-   * - ``make synth UNIT=cit_top SYN_BUILD=minimal SYN_LINK_OPEN=cit_core``
-     - 1,252,209 and 81 macros
+     - 7,761,989 and 897 macros
      - +296.7
      - +47.7
      - +1,450.2
      - -2.0
-     - 7 min 6 s, 5.8 GB
+     - not recorded
+
+Every row is a run on the RTL of e8e9dc9 with the part netlists of Runs,
+except ``cit_fmcu``, whose link and model on e541185 were reused because
+none of its sources changed. The commands are those of the table, with
+``SYN_IMPORT`` naming the four imported netlists:
+
+.. code-block:: sh
+
+   make synth UNIT=cit_top SYN_IMPORT="cit_gbuf=<dir>/cit_gbuf/netlist.v \
+     cit_kvq=<dir>/cit_kvq/netlist.v cit_post=<dir>/cit_post/netlist.v \
+     cit_rfu=<dir>/cit_rfu/netlist.v"
+
+The links with parts left open (``SYN_LINK_OPEN``), which timed
+``cit_top`` on e541185 before every part had been synthesized, are
+superseded by these runs and were not made again.
 
 The FMCU's worst path is inside each DPU, from the stage control register
 (``u_dpu/control_q[23]``) through 32 cells into the first stage of an adder
@@ -1059,13 +1054,23 @@ The ``cit_rfu`` hold figure, in both builds, is the path that no part run
 saw: the output register of the rescale path's exponent unit
 (``u_rescale.u_exponent_unit``) drives the data pins of the rescale RAM
 ``u_r_ram`` directly, and with an ideal clock its clock-to-output delay at
-BC is 1.3 ps short of the 50 ps hold time of the ``fakeregfile_64x64``
-Liberty arcs. This is left to the hold repair after clock-tree synthesis and
-is not changed in RTL. Its worst setup path runs from ``prep_buf_q`` through
-17 cells into the read address of the ``u_l_ram`` macros (+684.9 ps), as in
-the part alone. In ``cit_post`` the worst path still runs from the header
-pipeline (``header_pipe[0][246]``) through 38 cells into the first stage of
-all 16 quantizer multipliers and keeps +170.2 ps. 
+BC is 0.5 ps short of the 50 ps hold time of the ``fakeregfile_64x64``
+Liberty arcs (1.3 ps before the score buffers moved to macros). This is
+left to the hold repair after clock-tree synthesis and is not changed in
+RTL. Its worst setup path runs from ``prep_buf_q`` through 18 cells into the
+read address of the ``u_l_ram`` macros (+629.9 ps), as in the part alone.
+
+In ``cit_post`` the ten worst paths now start at the RFU output port
+``rfu_post_o``, which the budget puts 500 ps into the cycle, and run through
+20 cells into the chunk maximum of the scale stage
+(``g_scale.u_scale.chunk_max_q``, +1,039.7 ps). The path from the header
+pipeline into the first stage of the 16 quantizer multipliers, +170.2 ps
+before the row-group buffers moved to macros, is no longer among them. Hold
+at BC misses by 2.0 ps at the address pins of the inverse RAM, which the
+header pipeline drives directly, and is left to hold repair after clock-tree
+synthesis. In the minimal build Post has no INT8 output and no inverse RAM,
+and its worst path runs from the reciprocal register ``recip_s2`` through 25
+cells into the first stage of the scale multipliers (+1,135.6 ps).
 
 The core meets timing in both builds. Its ten worst setup endpoints at WC
 are the ``cit_sas`` paths of the part alone, into
@@ -1074,8 +1079,9 @@ are the ``cit_sas`` paths of the part alone, into
 endpoints at BC are the data pins of the ``u_wait_data`` RAM of
 ``cit_pquant`` (+2.4 ps), as in the part alone.
 
-Linked with nothing open, the default build has 11,482,228 cells and 833
-macros. No setup endpoint fails at WC, and the worst path is the zero
+Linked with nothing open on the RTL of e8e9dc9, the default build has
+8,519,085 cells and 901 macros and the minimal build 7,761,989 cells and 897
+macros. No setup endpoint fails at WC in the default build, and the worst path is the zero
 threshold register of ``cit_cmd`` (``u_regs.cmd_core_zero_threshold``) into
 the four core models, at +156.6 ps for bit 11, +212.7 ps for bit 15 and
 +273.4 ps for bit 2. Inside each core that input fans out to the 17
@@ -1084,7 +1090,19 @@ most of the path, and the one level counted is the cell ahead of the model.
 It must be checked after placement. Hold at BC misses by 2.0 ps at the data
 pins of the match unit's data queue RAM in ``cit_kvq``
 (``u_match.u_data_queue.u_ram``), the same arc as in the part alone, which is
-left to hold repair after clock-tree synthesis. The minimal build was still being linked at 02:50.
+left to hold repair after clock-tree synthesis. The worst paths at both
+corners are those of the link on e541185, to the picosecond, because no
+changed unit is on them.
+
+The minimal build meets setup at WC by +296.7 ps. Its ten worst setup
+endpoints are inside ``cit_cmd``, in the 64-bit adds of the performance
+counters, from the job tracker's ``u_track.live_q[0]`` and from
+``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q`` through
+30 to 35 cells, as in its link on e541185. The zero threshold paths of the
+default build do not exist there, because the skip logic is built only with
+``HAS_SKIP``. These counter paths keep less than a fifth of the period
+before placement and must be checked after it. Its ten worst hold endpoints
+at BC are those of the default build, on the same RAM of ``cit_kvq``.
 
 .. list-table:: Cells of ``cit_top``, each build
    :header-rows: 1
@@ -1096,61 +1114,63 @@ left to hold repair after clock-tree synthesis. The minimal build was still bein
      - Macros each
    * - ``cit_core``, timing model
      - 4
-     - 2,533,778
-     - not linked
-     - 188
+     - 1,782,222
+     - 1,620,443
+     - 205 (204 minimal)
    * - ``cit_gbuf``
      - 1
-     - 115,353
-     - not linked
+     - 114,327
+     - 114,327
      - 64
    * - ``cit_kvq``, own logic
      - 1
      - 753,766
-     - not linked
+     - 753,766
      - 17
    * - ``cit_fp32_mul`` in ``cit_kvq``
      - 21
      - 4,845
-     - not linked
+     - 4,845
      - 0
    * - ``cit_recip`` in ``cit_kvq``
      - 5
      - 24,942
-     - not linked
+     - 24,942
      - 0
    * - ``cit_stmu``
      - 1
-     - 148,978
-     - not linked
+     - 193,085
+     - 93,655
      - 0
    * - ``cit_dma``
      - 1
      - 31,091
-     - not linked
+     - 31,091
      - 0
    * - ``cit_cmd``
      - 1
      - 71,467
-     - not linked
+     - 60,917
      - 0
    * - ``cit_top``, own logic
      - 1
      - 6
-     - not linked
+     - 6
      - 0
    * - ``cit_top``, in all
      -
-     - 11,482,228
-     - not linked
-     - 833
+     - 8,519,085
+     - 7,761,989
+     - 901 (897 minimal)
 
-A core is 2,533,778 cells and 188 macros in the default build and
-not yet linked in the minimal one, with its FMCU, RFU and Post. The
+A core is 1,782,222 cells and 205 macros in the default build and 1,620,443
+cells and 204 macros in the minimal one, with its FMCU, RFU and Post. The
+minimal core has no INT8 inverse RAM in Post, hence one macro less. The
 multipliers and reciprocals of ``cit_kvq`` are its parts and are counted
 beside it. The own logic of ``cit_top`` counts 6 cells here and 15 in its
 part run, where the six unit instances are black boxes that the count
-includes.
+includes. The ``cit_kvq`` netlist is that of cb8f939 (Part netlists of the
+final links).
 
 In the path tables below a timing model is one level, and a path that ends
 at a model input counts only the cells ahead of it. The startpoint is the
@@ -1253,20 +1273,53 @@ core. Flop names lose the cell suffix that Yosys adds.
      - ``u_kvq/u_rotate.u_round.out_lanes[31]``
      - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[31]``
 
-Before the cores were linked, ``cit_top`` was linked with them left open,
-and in the default build with ``cit_kvq`` open as well (the last rows of
-the table of linked runs). No path into or out of an open part is timed
-there. The worst setup paths of both runs are inside ``cit_cmd``, in the
-64-bit adds of the performance counters: from
-``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q[127]``
-through 30 cells (+453.8 ps, default build), and from the job tracker's
-``u_track.live_q[0]`` into ``u_regs.perf_count_q[63]`` through 35 cells
-(+296.7 ps, minimal build). Alone, the ten worst paths of ``cit_cmd`` start
-at its input ports, which the budget puts 500 ps into the cycle. In the
-block those ports are flops of ``cit_dma`` (+517.0 ps and +525.9 ps there),
-so the counter paths from the unit's own registers come first. They keep
-less than a fifth of the period before placement and must be checked after
-it.
+.. list-table:: Ten worst setup endpoints at WC, minimal build
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - +296.7
+     - 35
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[63]``
+   * - +312.5
+     - 33
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[127]``
+   * - +331.7
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[62]``
+   * - +347.8
+     - 32
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[126]``
+   * - +371.8
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[61]``
+   * - +385.4
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[125]``
+   * - +386.4
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[60]``
+   * - +425.5
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[124]``
+   * - +426.3
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[59]``
+   * - +440.1
+     - 30
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[123]``
 
 The paths between units that no part run saw, as the ``BETWEEN`` lines of
 the default build give them. Each figure is the worst over the pins of
@@ -1407,7 +1460,12 @@ driving unit passes a signal on without a register, as the drain bits of
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-The minimal links of ``cit_post``, ``cit_core`` and ``cit_top`` were still running at 02:50.
+Every link of the table of linked runs finished in both builds. One part
+netlist was not synthesized again on e8e9dc9, for time: ``cit_kvq`` is
+linked from cb8f939 with its shorter drain delay. ``make synth-part
+UNIT=cit_kvq`` took 30 minutes on the RTL of the timing fix, and the new
+constant adds a bit to each tag's drain age counter, far from the worst
+paths of the unit.
 
 Global buffer
 ~~~~~~~~~~~~~
@@ -1766,13 +1824,44 @@ tables below), without pipeline registers.
 
 The RFU falls from 493,697 to 113,957 cells and Post from 464,629 to 92,813,
 77% and 80% fewer, and the cell area with the macros from 71,791 to
-21,564 um2 and from 64,208 to 16,394 um2. With their parts, which did not
-change, the two units come to about 363,000 and 307,000 cells in place of
-742,934 and 679,207. Each core loses about 750,000 cells and the block about
-3.0 million of its 10.3 million. These linked figures are sums with the
-parts' cells of the linked runs of Whole block, because ``make synth`` of
-``cit_rfu``, ``cit_post``, ``cit_core`` and ``cit_top`` was not run again
-here.
+21,564 um2 and from 64,208 to 16,394 um2. The linked runs of Whole block
+give the rest, before on the RTL of e541185 and after on e8e9dc9:
+
+.. list-table:: Linked cells before and after the buffers moved to macros
+   :header-rows: 1
+
+   * - Run
+     - Cells before
+     - Cells after
+     - Change
+   * - ``make synth UNIT=cit_rfu``, with its 17 exponent units
+     - 742,934
+     - 363,194
+     - -51%
+   * - ``make synth UNIT=cit_post``, with its multipliers and reciprocals
+     - 679,207
+     - 307,391
+     - -55%
+   * - ``make synth UNIT=cit_core``, one core
+     - 2,533,778
+     - 1,782,222
+     - -30%
+   * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
+     - 2,360,305
+     - 1,620,443
+     - -31%
+   * - ``make synth UNIT=cit_top``, the block
+     - 11,482,228
+     - 8,519,085
+     - -26%
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal``
+     - 10,693,425
+     - 7,761,989
+     - -27%
+
+Each core loses 751,556 cells in the default build. The block also gains
+44,107 cells in ``cit_stmu`` and loses 1,026 in ``cit_gbuf`` with their own
+changes, and the macros go from 833 to 901 (17 more per core).
 
 Post gains 89.7 ps of setup at WC. The worst path of the RFU is the one it
 had before, from the preparation select ``prep_buf_q`` through a buffer

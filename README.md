@@ -99,8 +99,8 @@ the missed targets are listed under Known issues.
 | `cit_kvq` after synthesis, whole | no negative slack at 2,500 ps | +901.3 ps setup at WC (worst on the landing snoop's V bounds), with the rotation's exponent maximum as a balanced tree and an operand register ahead of the lane subtractors, both without a latency change; -2.0 ps hold at BC on RAM data pins before clock-tree synthesis; 753,792 cells and 17 macros. The first whole run missed by 830.4 ps on those two paths. Alone, `cit_kvq_rotate` keeps +472.8 ps and `cit_kvq_lane` +981.5 ps | `make synth-part UNIT=cit_kvq`; `make synth UNIT=cit_kvq_rotate`, `UNIT=cit_kvq_lane` |
 | `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +847.9 / +30.8 ps (825,608 cells), `cit_rfu` +684.9 / -1.3 ps (742,934 cells, the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells) | `make synth UNIT=...` |
 | `cit_rfu` and `cit_post` own logic, score and row-group buffers on register-file macros (the row above is from before) | reported | `cit_rfu` 113,957 cells and 32 macros (493,697 and 24 before), +629.9 ps setup at WC, +19.1 ps hold at BC; `cit_post` 92,813 cells and 17 macros (464,629 and 8 before), +1,039.7 ps, -2.0 ps hold at BC on the inverse RAM's address pins before clock-tree synthesis. Flop-array bits 5,376 and 9,468 (70,912 and 77,052 before) | `make synth-part UNIT=cit_rfu`, `UNIT=cit_post` |
-| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 2,514,554 cells and 188 macros | `make synth UNIT=cit_core` |
-| `cit_top` linked, four core models, default build | no negative slack at 2,500 ps | with `cit_kvq` and `cit_stmu` left open: +156.6 ps setup at WC, +7.5 ps hold at BC, 10,276,107 cells and 816 macros; paths between units keep at least +2,000.3 ps (operand select into the DPUs), +2,002.3 ps (KV broadcast to four cores), +2,148.1 ps (`cit_sas` to `cit_rfu`), +1,296.1 ps (`cit_rfu` to the accumulator). With `cit_kvq` linked before its timing fix: -830.4 ps, its own miss, not run again since. `cit_stmu` at 30 slots and the minimal build were not run | `make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"` |
+| `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 1,782,222 cells and 205 macros (2,533,778 and 188 before the RFU and Post buffers moved to macros); minimal build +25.4 / +2.4 ps, 1,620,443 cells and 204 macros | `make synth UNIT=cit_core`, `SYN_BUILD=minimal` |
+| `cit_top` linked, four core models, both builds | no negative slack at 2,500 ps | default build +156.6 ps setup at WC (the zero threshold register of `cit_cmd` into the four cores), -2.0 ps hold at BC on the data pins of a `cit_kvq` RAM before clock-tree synthesis, 8,519,085 cells and 901 macros (11,482,228 and 833 before the RFU and Post buffers moved to macros). Minimal build +296.7 ps setup at WC (the performance counter adds of `cit_cmd`), -2.0 ps hold at BC on the same RAM, 7,761,989 cells and 897 macros (10,693,425 before). `cit_kvq` is linked from its netlist of cb8f939, whose drain age constant is shorter than in this RTL | `make synth UNIT=cit_top`, `SYN_BUILD=minimal`, with `SYN_IMPORT` (Implementation, Whole block) |
 | layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_dma` with its reset fixes passed clock-tree synthesis and global route (+449.2 / +40.7 ps) and its detailed route was stopped after 33 minutes at 8.3 GB. `cit_gbuf_bank` missed after two attempts (-8.2 ps hold at BC after global route, 2,916 router violations after the first detailed-route pass). 8 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
 | gate level: `cit_top` with the synthesized `cit_dma`, smoke test | bit-exact | pass (12,337 cycles), on the `cit_dma` netlist from before its two reset fixes (one output gate, one tag gated while no burst is open), not run again since. The same test with the `cit_cmd` netlist was not run, for want of a build slot | `make gate-test UNIT=cit_dma` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
@@ -156,17 +156,15 @@ with its reason.
   its timed unit model (`make test-stmu STMU_CASE=timed_16x32x32`, 75.87%
   before). The top-level run on this RTL is not yet made (Verification,
   Target 2).
-- The whole block is timed only in part. `make synth UNIT=cit_top` links
-  the unit netlists and times them in OpenSTA with a timing model per core,
-  because the 10.3-million-cell block would need about 50 GB. With
-  `cit_kvq` and `cit_stmu` left open the default build passes at +156.6 ps,
-  and every path between units keeps more than 1,296 ps. `cit_stmu` at 30
-  KV slots and every part of the minimal build were not synthesized, for
-  time (Implementation, Whole block). `cit_kvq` alone now keeps +901.3 ps
-  of setup at WC (`make synth-part UNIT=cit_kvq`), but the link with it was
-  run only on its netlist from before that fix. Its hold at BC misses by
-  2.0 ps on the data pins of its input queue RAM, which is left to hold
-  repair after clock-tree synthesis.
+- The whole block is timed before placement and through timing models.
+  `make synth UNIT=cit_top` links the unit netlists and times them in
+  OpenSTA with a timing model per core, because the 8.5-million-cell block
+  would need about 41 GB. Both builds meet setup at WC (+156.6 ps default,
+  +296.7 ps minimal). Hold at BC misses by 2.0 ps on the data pins of the
+  quantizer's input queue RAM, which is left to hold repair after clock-tree
+  synthesis. The `cit_kvq` netlist linked is that of its timing fix, one RTL
+  constant (the drain delay) older than this release, and was not
+  synthesized again for time (Implementation, Whole block).
 - The placed global buffer missed by 482.0 ps at WC (`make place
   UNIT=cit_gbuf`, 3.5 hours on the shared machine), on paths from the slot
   allocator's decrement ports (`core_gbuf_dec`, `kvq_gbuf_dec`, each
