@@ -547,7 +547,7 @@ Runs
 
 The build folders of the earlier runs were not kept, so every part was
 synthesized again, on the RTL of commit e541185 in both builds, between
-01:15 and 02:50 on 22 December, and the runs still going then are listed under What did not finish. Each run had ``SYN_CORES=2``, and at most
+01:15 and 02:50 on 22 December. Each run had ``SYN_CORES=2``, and at most
 two of them ran at a time on a machine shared with layout and other
 synthesis runs, at a load average between 11 and 20. The times below are
 wall clock under that load, and the memory is the peak resident size of
@@ -587,7 +587,9 @@ The links were then made again on the RTL of e8e9dc9, which changes
 ``cit_rfu`` and ``cit_post`` (buffers on register-file macros) and
 ``cit_kvq`` (the timing fix). Each part netlist of those links came from the
 run below. Before a netlist was imported, the sources of its unit were
-compared with e8e9dc9 (``git diff``).
+compared with e8e9dc9 (``git diff``). These runs were made between 03:25 and
+03:57 on 22 December, at most two ``make -j2`` runs at a time, at a load average between 35
+and 43.
 
 .. list-table:: Part netlists of the final links
    :header-rows: 1
@@ -1020,14 +1022,14 @@ runs.
      - +47.7
      - +1,369.5
      - -2.0
-     - not recorded
+     - 6 min 54 s, 6.4 GB
    * - ``make synth UNIT=cit_top SYN_BUILD=minimal``, four core models
      - 7,761,989 and 897 macros
      - +296.7
      - +47.7
      - +1,450.2
      - -2.0
-     - not recorded
+     - 6 min 13 s, 5.9 GB
 
 Every row is a run on the RTL of e8e9dc9 with the part netlists of Runs,
 except ``cit_fmcu``, whose link and model on e541185 were reused because
@@ -1092,7 +1094,10 @@ pins of the match unit's data queue RAM in ``cit_kvq``
 (``u_match.u_data_queue.u_ram``), the same arc as in the part alone, which is
 left to hold repair after clock-tree synthesis. The worst paths at both
 corners are those of the link on e541185, to the picosecond, because no
-changed unit is on them.
+changed unit is on them. The worst path between two other units now runs
+from the pending queue of ``cit_stmu`` (``u_post.u_pending_fifo.read_ptr``)
+into the slot allocator of ``cit_gbuf`` at +596.2 ps, where the drain bits
+of ``cit_cmd`` through ``cit_stmu`` gave +670.1 ps before.
 
 The minimal build meets setup at WC by +296.7 ps. Its ten worst setup
 endpoints are inside ``cit_cmd``, in the 64-bit adds of the performance
@@ -1322,7 +1327,7 @@ core. Flop names lose the cell suffix that Yosys adds.
      - ``u_cmd/u_regs.perf_count_q[123]``
 
 The paths between units that no part run saw, as the ``BETWEEN`` lines of
-the default build give them. Each figure is the worst over the pins of
+the default build on e8e9dc9 give them. Each figure is the worst over the pins of
 that boundary at both corners. A path can start in a third unit when the
 driving unit passes a signal on without a register, as the drain bits of
 ``cit_cmd`` do through ``cit_stmu`` and ``cit_dma``.
@@ -1343,7 +1348,7 @@ driving unit passes a signal on without a register, as the drain bits of
      - +60.7
      - ``make synth UNIT=cit_core``
    * - ``cit_sas`` into ``cit_rfu`` (``sas_rfu_oprev``)
-     - +2,148.1
+     - +2,147.2
      - +62.9
      - same
    * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
@@ -1352,11 +1357,11 @@ driving unit passes a signal on without a register, as the drain bits of
      - +113.7 (``rfu_sas_score_credit``)
      - same
    * - FMCU results into ``cit_rfu``
-     - +1,195.8
-     - +117.7
+     - +1,138.2
+     - +106.7
      - same
    * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
-     - +1,896.5 and +1,345.3
+     - +1,896.5 and +1,435.1
      - +121.2 and +50.3
      - same
    * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
@@ -1369,16 +1374,20 @@ driving unit passes a signal on without a register, as the drain bits of
      - same
    * - the drain bits at the core's ports, through its own logic, into
        ``cit_post`` and ``cit_sas``
-     - +1,158.4 and +1,471.5, with the 500 ps input budget
-     - +101.9 and +96.1
+     - +788.8 and +1,469.6, with the 500 ps input budget
+     - +100.3 and +96.1
      - same
    * - the zero threshold register of ``cit_cmd`` into the four cores
      - +156.6, the worst path of the block
-     - +85.0 for any ``cit_cmd`` path into a core
+     - +96.1 for any ``cit_cmd`` path into a core
      - ``make synth UNIT=cit_top``
-   * - the drain bits of ``cit_cmd`` into ``cit_stmu``, and through it into
-       the slot allocator of ``cit_gbuf``
-     - +670.1
+   * - the pending queue of ``cit_stmu`` into the slot allocator of
+       ``cit_gbuf`` (``u_post.u_pending_fifo.read_ptr``)
+     - +596.2
+     - +57.7
+     - same
+   * - the drain bits of ``cit_cmd`` into ``cit_stmu``
+     - +897.7
      - +48.7
      - same
    * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
@@ -1386,70 +1395,70 @@ driving unit passes a signal on without a register, as the drain bits of
      - +50.9
      - same
    * - ``cit_kvq`` done sequence into ``cit_stmu``
-     - +913.4
-     - +57.2
+     - +873.8
+     - +56.7
      - same
    * - the cores into ``cit_stmu`` (drained flags, post ready)
-     - +1,053.1
-     - +242.5
+     - +1,052.2
+     - +231.7
      - same
    * - ``cit_dma`` address generator into ``cit_stmu``
-     - +1,111.0
-     - +94.6
+     - +1,041.7
+     - +87.2
      - same
    * - ``cit_kvq`` packer writes into the crossbar queue of ``cit_gbuf``
-     - +1,228.5
-     - +84.7
+     - +1,187.1
+     - +73.3
      - same
    * - ``cit_cmd`` into ``cit_dma`` and ``cit_kvq``, the worst setup paths
        through the drain bits
-     - +1,212.8 and +1,463.0
-     - +62.5 and +99.4
+     - +1,173.3 and +1,490.8
+     - +62.5 and +109.3
      - same
    * - the cores' write beats into ``cit_dma``
      - +1,335.4
-     - +309.0
+     - +320.8
      - same
-   * - ``cit_gbuf`` grants into ``cit_stmu``
-     - +1,392.0
-     - +54.9
+   * - ``cit_gbuf`` into ``cit_stmu`` (accept enable, grants)
+     - +1,524.5
+     - +63.5
      - same
-   * - the cores' decrements into the slot allocator of ``cit_gbuf``
-     - +1,484.0
-     - +169.0
+   * - the cores' read requests and decrements into ``cit_gbuf``
+     - +1,683.1
+     - +102.6
      - same
    * - ``cit_stmu`` into ``cit_kvq``
-     - +1,627.9
+     - +1,643.8
      - +74.3
      - same
    * - ``cit_stmu`` into ``cit_cmd``
-     - +1,643.3
+     - +1,680.4
      - +44.7
      - same
    * - ``cit_dma`` write ready into the cores
-     - +1,706.2
+     - +1,704.6
      - +84.7
      - same
    * - ``cit_gbuf`` ready into ``cit_kvq`` and ``cit_dma``
-     - +1,778.1 and +1,849.6
-     - +54.5 and +77.9
+     - +1,788.7 and +1,857.1
+     - +49.6 and +76.3
      - same
    * - the landing queue of ``cit_dma`` into ``cit_kvq`` and ``cit_gbuf``
-     - +1,874.5 and +1,743.9
-     - +76.3 and +76.5
+     - +1,874.8 and +1,774.8
+     - +76.2 and +87.9
      - same
    * - ``cit_stmu`` requests into ``cit_dma``
-     - +1,885.3
-     - +67.9
+     - +1,888.5
+     - +67.6
      - same
    * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
        (``gbuf_core_rdata``)
-     - at least +1,983.0, the worst path from ``cit_gbuf`` into the core
+     - at least +1,987.6, the worst path from ``cit_gbuf`` into the core
        models (``gbuf_core_dec_ready``)
      - +42.2
      - same
    * - ``cit_stmu`` posts into the cores
-     - +1,991.1
+     - +2,001.3
      - +46.3
      - same
    * - the error flags of ``cit_kvq`` into ``cit_cmd``
@@ -1618,7 +1627,7 @@ Area
 ----
 
 Each core's support units came out larger than its multiplier array. In the
-linked runs of Whole block ``cit_rfu`` has 742,934 cells and ``cit_post``
+linked runs on e541185 ``cit_rfu`` had 742,934 cells and ``cit_post``
 679,207, against 825,608 for the eight DPUs of ``cit_fmcu``. Most of the
 difference was storage held in flops. The RFU score buffers and the Post
 row-group buffers were each 16 banks of exactly 4,096 bits, the wrapper's
