@@ -588,8 +588,8 @@ The links were then made again on the RTL of e8e9dc9, which changes
 ``cit_kvq`` (the timing fix). Each part netlist of those links came from the
 run below. Before a netlist was imported, the sources of its unit were
 compared with e8e9dc9 (``git diff``). These runs were made between 03:25 and
-03:57 on 22 December, at most two ``make -j2`` runs at a time, at a load average between 35
-and 43.
+03:57 on 22 December, at most two ``make -j2`` runs at a time, at a load
+average between 35 and 43.
 
 .. list-table:: Part netlists of the final links
    :header-rows: 1

@@ -161,8 +161,8 @@ with its reason.
   OpenSTA with a timing model per core, because the 8.5-million-cell block
   would need about 41 GB. Both builds meet setup at WC (+156.6 ps default,
   +296.7 ps minimal). Hold at BC misses by 2.0 ps on the data pins of the
-  quantizer's input queue RAM, which is left to hold repair after clock-tree
-  synthesis. The `cit_kvq` netlist linked is that of its timing fix, one RTL
+  data queue RAM of the quantizer's match unit, which is left to hold repair
+  after clock-tree synthesis. The `cit_kvq` netlist linked is that of its timing fix, one RTL
   constant (the drain delay) older than this release, and was not
   synthesized again for time (Implementation, Whole block).
 - The placed global buffer missed by 482.0 ps at WC (`make place
