@@ -859,8 +859,7 @@ units.
 without a register (+724.5 ps and +751.8 ps alone). The unit grows from
 148,978 to 193,085 cells with the 32-entry pending queue and the KV reserve
 of residency. In the minimal build the windowed traversal and residency are
-absent, so the pending queue alone adds 29,038 cells there (93,655 against
-64,617 before), and the worst path
+absent, and the unit grows by 29,038 cells to 93,655. Its worst path there
 runs from the job valid port ``cmd_stmu_job_valid`` through 30 cells into
 ``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps.
 
