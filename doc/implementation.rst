@@ -394,9 +394,11 @@ sign-off does:
   ``SYNTH_MEMORY_MAX_BITS``, meant to catch a RAM that should have been a
   macro. Every RAM here sits behind a wrapper, so what Yosys still infers is
   a FIFO or a small store kept as flops. ``syn/syn.mk`` raises the limit to
-  8,192 bits because the write queue of the quantizer's packer
+  16,384 bits because the write queue of the quantizer's packer
   (``u_quant.u_pack.u_write_fifo``, 16 x 274 bits) is above the flow's
-  default of 4,096. The limit changes no netlist.
+  default of 4,096 and the pending posts of the tile manager
+  (``cit_stmu_post``, 32 x 286 bits) are above 8,192. The limit changes no
+  netlist.
 * Each part netlist is timed alone against the port budget of the SDC, with
   its black boxes left open.
 * The part netlists are linked into one hierarchical netlist and timed in
@@ -527,9 +529,9 @@ The timing is taken before placement, and three things follow from that:
   ``CORE_ID`` of ``cit_core``, which its logic does not use.
 
 The whole netlist does not fit in the memory of these machines. A linked
-core is 2.5 million cells and the block 11.5 million, and
+core is 1.8 million cells and the block 8.5 million, and
 ``make synth UNIT=cit_fmcu`` (844,832 cells) already peaked at 4.1 GB in
-OpenSTA, so the block would need about 55 GB against the 24 GB of the
+OpenSTA, so the block would need about 41 GB against the 24 GB of the
 machine. ``make synth UNIT=cit_top`` therefore links and times one core on
 its own (``make synth UNIT=cit_core``), writes a timing model of the core's
 ports at each corner with ``write_timing_model``, and times ``cit_top`` with
@@ -545,7 +547,7 @@ Runs
 
 The build folders of the earlier runs were not kept, so every part was
 synthesized again, on the RTL of commit e541185 in both builds, between
-01:15 and 02:50 on 22 December, and the runs still going then are listed under What did not finish. Each run had ``SYN_CORES=2``, and at most
+01:15 and 02:50 on 22 December. Each run had ``SYN_CORES=2``, and at most
 two of them ran at a time on a machine shared with layout and other
 synthesis runs, at a load average between 11 and 20. The times below are
 wall clock under that load, and the memory is the peak resident size of
@@ -579,6 +581,53 @@ part run of a unit without parts. Every other netlist was synthesized here
 from e541185 (branch ``wt-synth``, whose later commits change only the flow
 scripts and documents).
 
+The links were then made again on the RTL of e8e9dc9, which changes
+``cit_gbuf`` (registered decrement inputs, the quantizer's bank share),
+``cit_stmu`` (two KV slots kept out of residency, 32 pending posts),
+``cit_rfu`` and ``cit_post`` (buffers on register-file macros) and
+``cit_kvq`` (the timing fix). Each part netlist of those links came from the
+run below. Before a netlist was imported, the sources of its unit were
+compared with e8e9dc9 (``git diff``). These runs were made between 03:25 and
+03:57 on 22 December, at most two ``make -j2`` runs at a time, at a load
+average between 35 and 43.
+
+.. list-table:: Part netlists of the final links
+   :header-rows: 1
+
+   * - Part
+     - RTL
+     - Run
+   * - ``cit_fmcu_dpu``, ``cit_fmcu``, ``cit_rfu_rfe``, ``cit_fp32_mul``,
+       ``cit_recip``, ``cit_pquant``, ``cit_sas``, ``cit_dma``, ``cit_cmd``,
+       and the own logic of ``cit_core`` and ``cit_top``
+     - e541185, whose sources of these units are those of e8e9dc9
+     - the part runs above, both builds, with their part timing
+   * - ``cit_gbuf``
+     - 3507a58, the same ``cit_gbuf`` sources as e8e9dc9
+     - ``make synth-part UNIT=cit_gbuf`` in another build folder, imported
+   * - ``cit_kvq``
+     - cb8f939
+     - ``make synth-part UNIT=cit_kvq``, imported
+   * - ``cit_rfu`` and ``cit_post``, default build
+     - 54efffe, the same sources as e8e9dc9
+     - ``make synth-part`` in another build folder, imported
+   * - ``cit_stmu``, both builds, and ``cit_rfu`` and ``cit_post``, minimal
+       build
+     - e8e9dc9
+     - ``make synth-part`` here
+
+Two source differences remain, and neither was synthesized again for want of
+time:
+
+* ``cit_kvq`` of cb8f939 differs from e8e9dc9 only in the constant
+  ``DROP_DELAY`` of ``cit_kvq_work``, the cycles a draining tag waits for its
+  last landing (13 before, 27 now). The drain age counter of each job tag
+  therefore has 5 bits in the RTL and 4 in the netlist, a few flops and
+  compare gates per tag, on paths far from the worst ones.
+* ``cit_ram_1r1w`` now takes its flop limit as a parameter with the old
+  value as its default. Only the inverse table of ``cit_post`` sets it, so
+  the netlists of the other parts are unchanged by it.
+
 .. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
 
@@ -611,12 +660,12 @@ scripts and documents).
      - +47.6
      - 47 s, 0.2 GB
    * - ``cit_rfu``, own logic
-     - 493,697 and 24 macros
-     - +684.9
+     - 113,957 and 32 macros
+     - +629.9
      - +70.3
-     - +1,437.1
+     - +1,411.7
      - +19.1
-     - 11 min 15 s, 1.6 GB
+     - 4 min 28 s, 0.5 GB, imported
    * - ``cit_fp32_mul``
      - 4,845
      - +856.5
@@ -632,12 +681,12 @@ scripts and documents).
      - +48.8
      - 1 min 48 s, 0.2 GB
    * - ``cit_post``, own logic
-     - 464,629 and 8 macros
-     - +950.0
+     - 92,813 and 17 macros
+     - +1,039.7
      - +15.1
-     - +1,407.4
-     - +7.2
-     - 23 min 1 s, 1.5 GB, imported
+     - +1,407.3
+     - -2.0
+     - 2 min 34 s, 0.4 GB, imported
    * - ``cit_pquant``, own logic
      - 30,290 and 8 macros
      - +1,242.5
@@ -660,12 +709,12 @@ scripts and documents).
      - +50.1
      - 2 s, 0.2 GB
    * - ``cit_gbuf``
-     - 115,353 and 64 macros
-     - +1,119.9
-     - +67.0
-     - +1,583.4
+     - 114,327 and 64 macros
+     - +1,101.2
+     - +59.6
+     - +1,573.3
      - +7.5
-     - 1 min 47 s, 0.5 GB
+     - 1 min 46 s, 0.5 GB, imported
    * - ``cit_dma``
      - 31,091
      - +1,001.1
@@ -681,12 +730,12 @@ scripts and documents).
      - +36.2
      - 7 min 35 s, 0.8 GB, imported
    * - ``cit_stmu``
-     - 148,978
-     - +695.1
-     - +58.9
-     - +1,135.7
-     - +34.4
-     - 4 min 42 s, 0.7 GB
+     - 193,085
+     - +721.7
+     - +57.8
+     - +1,137.1
+     - +34.2
+     - 10 min 7 s, 0.7 GB
    * - ``cit_kvq``
      - 756,705 and 17 macros
      - -830.4
@@ -727,19 +776,19 @@ scripts and documents).
      - +47.6
      - 1 min 2 s, 0.2 GB
    * - ``cit_rfu``, own logic
-     - 493,697 and 24 macros
-     - +684.9
+     - 113,957 and 32 macros
+     - +629.9
      - +70.3
-     - +1,437.1
+     - +1,411.7
      - +19.1
-     - 10 min 51 s, 1.5 GB
+     - 8 min 15 s, 0.5 GB
    * - ``cit_post``, own logic
-     - 406,808 and 8 macros
-     - +1,303.2
+     - 46,686 and 16 macros
+     - +1,267.7
      - +15.1
-     - +1,405.5
+     - +1,389.7
      - +7.2
-     - 25 min 8 s, 1.3 GB
+     - 3 min 14 s, 0.2 GB
    * - ``cit_core``, own logic
      - 35
      - +2,312.9
@@ -755,12 +804,12 @@ scripts and documents).
      - +36.2
      - 5 min 18 s, 0.7 GB
    * - ``cit_stmu``
-     - 64,617
-     - +677.3
-     - +58.9
-     - +1,176.5
+     - 93,655
+     - +761.9
+     - +57.0
+     - +1,190.1
      - +34.9
-     - 3 min 0 s, 0.3 GB
+     - 5 min 53 s, 0.4 GB
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
@@ -771,7 +820,11 @@ scripts and documents).
 
 ``make synth-part UNIT=<part>`` gives each row, with ``SYN_BUILD=minimal``
 for the second table, and the parts that are the same in both builds appear
-in the first table only. A part timed alone sees every input 500 ps after
+in the first table only. The rows of ``cit_gbuf``, ``cit_stmu``, ``cit_rfu``
+and ``cit_post`` are for the RTL of e8e9dc9 and the others for e541185, with
+the same sources (Part netlists of the final links). The figures of
+``cit_rfu`` and ``cit_post`` before their buffers moved to macros are given
+in Area. A part timed alone sees every input 500 ps after
 the clock edge, so its figures are the port budget's and not the block's.
 The first ``cit_kvq`` row is for the RTL of e541185 and the second for the
 timing fix that the linked runs read. No other part misses 2,500 ps. The
@@ -798,19 +851,17 @@ through one FP32 package function. Its worst path is inside the DPU, from
 the same size in both builds, because ``HAS_SKIP`` acts in its exponent
 units.
 
-``cit_stmu`` with 30 KV slots keeps +695.1 ps in the default build, from the
-windowed traversal's query pair register
-``g_window.u_wtrav.query_pair_q[0]`` through 36 cells into its visit output
-register ``g_window.u_wtrav.out_visit[367]``. Its next paths run from the
-job port ``cmd_stmu_job`` into the drain operation register (+725.1 ps)
-and from the address generator's head product register into
-``u_agen.first_head_q`` (+733.5 ps). The drain input ``cmd_unit_drain``
-reaches the slot operation output ``stmu_gbuf_slot_op`` through 19 cells
-without a register (+746.1 ps alone). In the minimal build the windowed
-traversal and residency are absent, which leaves 64,617 cells, and the
-worst path runs from the issue stage's pending register
-``u_issue.pending[267]`` to the work output ``stmu_kvq_work`` (+677.3 ps,
-31 cells). Hold is met by +34.4 ps and +34.9 ps.
+``cit_stmu`` keeps +721.7 ps in the default build, from the job port
+``cmd_stmu_job`` through 33 cells into the drain operation register
+``drain_op``. The next paths run from the read pointer of the pending queue
+(``u_post.u_pending_fifo.read_ptr``) and from the drain input
+``cmd_unit_drain`` to the slot operation output ``stmu_gbuf_slot_op``
+without a register (+724.5 ps and +751.8 ps alone). The unit grows from
+148,978 to 193,085 cells with the 32-entry pending queue and the KV reserve
+of residency. In the minimal build the windowed traversal and residency are
+absent, and the unit grows by 29,038 cells to 93,655. Its worst path there
+runs from the job valid port ``cmd_stmu_job_valid`` through 30 cells into
+``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps.
 
 ``cit_kvq`` was first synthesized whole on the RTL of this release, with its
 multipliers and reciprocal as parts as the flow defines them (``make
@@ -893,9 +944,9 @@ arc as after them.
 Linked runs
 ~~~~~~~~~~~
 
-The block is about 11.5 million cells, and linking one FMCU (844,832 cells)
+The block is about 8.5 million cells, and linking one FMCU (844,832 cells)
 took 4.1 GB in OpenSTA. Scaled by cells the whole block would need about
-55 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
+41 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
 times the block with timing models, as described above: ``cit_fmcu``,
 ``cit_rfu`` and ``cit_post`` are linked on their own and join ``cit_core``
 as models, and the linked core joins ``cit_top`` as a model, four times.
@@ -922,82 +973,77 @@ runs.
      - +30.8
      - 7 min 53 s, 4.1 GB
    * - ``make synth UNIT=cit_rfu``, 17 exponent units
-     - 742,934 and 24 macros
-     - +684.9
-     - +48.9
-     - +1,437.1
-     - -1.3
-     - 9 min 50 s, 3.8 GB
+     - 363,194 and 32 macros
+     - +629.9
+     - +50.3
+     - +1,411.7
+     - -0.5
+     - 6 min 44 s, 1.9 GB
    * - ``make synth UNIT=cit_rfu SYN_BUILD=minimal``
-     - 739,415 and 24 macros
-     - +684.9
-     - +48.9
-     - +1,437.1
-     - -1.3
-     - 7 min 47 s, 3.8 GB
+     - 359,675 and 32 macros
+     - +629.9
+     - +50.3
+     - +1,411.7
+     - -0.5
+     - 6 min 38 s, 1.9 GB
    * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
-     - 679,207 and 8 macros
-     - +170.2
+     - 307,391 and 17 macros
+     - +1,039.7
      - +15.1
-     - +1,407.4
+     - +1,407.3
+     - -2.0
+     - 6 min 55 s, 1.6 GB
+   * - ``make synth UNIT=cit_post SYN_BUILD=minimal``, 16 multipliers and 1
+       reciprocal
+     - 149,131 and 16 macros
+     - +1,135.6
+     - +15.1
+     - +1,389.7
      - +7.2
-     - 18 min 49 s, 3.5 GB
-   * - ``make synth UNIT=cit_post SYN_BUILD=minimal``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 3 min 50 s, 0.9 GB
    * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
-     - 2,533,778 and 188 macros
+     - 1,782,222 and 205 macros
      - +25.4
-     - +47.7
+     - +47.4
      - +1,306.9
      - +2.4
-     - 1 min 56 s, 1.5 GB
+     - 3 min 28 s, 1.5 GB
    * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 1,620,443 and 204 macros
+     - +25.4
+     - +47.1
+     - +1,272.2
+     - +2.4
+     - 2 min 40 s, 1.5 GB
    * - ``make synth UNIT=cit_top``, four core models
-     - 11,482,228 and 833 macros
+     - 8,519,085 and 901 macros
      - +156.6
      - +47.7
      - +1,369.5
      - -2.0
-     - 5 min 15 s, 6.3 GB
+     - 6 min 54 s, 6.4 GB
    * - ``make synth UNIT=cit_top SYN_BUILD=minimal``, four core models
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``make synth UNIT=cit_core SYN_LINK_OPEN="cit_fmcu cit_rfu cit_post"``, both builds
-     - 266,808 and 156 macros
-     - +25.4
-     - +58.5
-     - +1,570.9
-     - +2.4
-     - 1 min 24 s, 1.4 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_core cit_kvq"``
-     - 366,900 and 64 macros
-     - +453.8
-     - +48.3
-     - +1,531.7
-     - +7.5
-     - 52 s, 1.9 GB
-   * - ``make synth UNIT=cit_top SYN_BUILD=minimal SYN_LINK_OPEN=cit_core``
-     - 1,252,209 and 81 macros
+     - 7,761,989 and 897 macros
      - +296.7
      - +47.7
      - +1,450.2
      - -2.0
-     - 7 min 6 s, 5.8 GB
+     - 6 min 13 s, 5.9 GB
+
+Every row is a run on the RTL of e8e9dc9 with the part netlists of Runs,
+except ``cit_fmcu``, whose link and model on e541185 were reused because
+none of its sources changed. The commands are those of the table, with
+``SYN_IMPORT`` naming the four imported netlists:
+
+.. code-block:: sh
+
+   make synth UNIT=cit_top SYN_IMPORT="cit_gbuf=<dir>/cit_gbuf/netlist.v \
+     cit_kvq=<dir>/cit_kvq/netlist.v cit_post=<dir>/cit_post/netlist.v \
+     cit_rfu=<dir>/cit_rfu/netlist.v"
+
+The links with parts left open (``SYN_LINK_OPEN``), which timed
+``cit_top`` on e541185 before every part had been synthesized, are
+superseded by these runs and were not made again.
 
 The FMCU's worst path is inside each DPU, from the stage control register
 (``u_dpu/control_q[23]``) through 32 cells into the first stage of an adder
@@ -1009,13 +1055,23 @@ The ``cit_rfu`` hold figure, in both builds, is the path that no part run
 saw: the output register of the rescale path's exponent unit
 (``u_rescale.u_exponent_unit``) drives the data pins of the rescale RAM
 ``u_r_ram`` directly, and with an ideal clock its clock-to-output delay at
-BC is 1.3 ps short of the 50 ps hold time of the ``fakeregfile_64x64``
-Liberty arcs. This is left to the hold repair after clock-tree synthesis and
-is not changed in RTL. Its worst setup path runs from ``prep_buf_q`` through
-17 cells into the read address of the ``u_l_ram`` macros (+684.9 ps), as in
-the part alone. In ``cit_post`` the worst path still runs from the header
-pipeline (``header_pipe[0][246]``) through 38 cells into the first stage of
-all 16 quantizer multipliers and keeps +170.2 ps. 
+BC is 0.5 ps short of the 50 ps hold time of the ``fakeregfile_64x64``
+Liberty arcs (1.3 ps before the score buffers moved to macros). This is
+left to the hold repair after clock-tree synthesis and is not changed in
+RTL. Its worst setup path runs from ``prep_buf_q`` through 18 cells into the
+read address of the ``u_l_ram`` macros (+629.9 ps), as in the part alone.
+
+In ``cit_post`` the ten worst paths now start at the RFU output port
+``rfu_post_o``, which the budget puts 500 ps into the cycle, and run through
+20 cells into the chunk maximum of the scale stage
+(``g_scale.u_scale.chunk_max_q``, +1,039.7 ps). The path from the header
+pipeline into the first stage of the 16 quantizer multipliers, +170.2 ps
+before the row-group buffers moved to macros, is no longer among them. Hold
+at BC misses by 2.0 ps at the address pins of the inverse RAM, which the
+header pipeline drives directly, and is left to hold repair after clock-tree
+synthesis. In the minimal build Post has no INT8 output and no inverse RAM,
+and its worst path runs from the reciprocal register ``recip_s2`` through 25
+cells into the first stage of the scale multipliers (+1,135.6 ps).
 
 The core meets timing in both builds. Its ten worst setup endpoints at WC
 are the ``cit_sas`` paths of the part alone, into
@@ -1024,8 +1080,9 @@ are the ``cit_sas`` paths of the part alone, into
 endpoints at BC are the data pins of the ``u_wait_data`` RAM of
 ``cit_pquant`` (+2.4 ps), as in the part alone.
 
-Linked with nothing open, the default build has 11,482,228 cells and 833
-macros. No setup endpoint fails at WC, and the worst path is the zero
+Linked with nothing open on the RTL of e8e9dc9, the default build has
+8,519,085 cells and 901 macros and the minimal build 7,761,989 cells and 897
+macros. No setup endpoint fails at WC in the default build, and the worst path is the zero
 threshold register of ``cit_cmd`` (``u_regs.cmd_core_zero_threshold``) into
 the four core models, at +156.6 ps for bit 11, +212.7 ps for bit 15 and
 +273.4 ps for bit 2. Inside each core that input fans out to the 17
@@ -1034,7 +1091,22 @@ most of the path, and the one level counted is the cell ahead of the model.
 It must be checked after placement. Hold at BC misses by 2.0 ps at the data
 pins of the match unit's data queue RAM in ``cit_kvq``
 (``u_match.u_data_queue.u_ram``), the same arc as in the part alone, which is
-left to hold repair after clock-tree synthesis. The minimal build was still being linked at 02:50.
+left to hold repair after clock-tree synthesis. The worst paths at both
+corners are those of the link on e541185, to the picosecond, because no
+changed unit is on them. The worst path between two other units now runs
+from the pending queue of ``cit_stmu`` (``u_post.u_pending_fifo.read_ptr``)
+into the slot allocator of ``cit_gbuf`` at +596.2 ps, where the drain bits
+of ``cit_cmd`` through ``cit_stmu`` gave +670.1 ps before.
+
+The minimal build meets setup at WC by +296.7 ps. Its ten worst setup
+endpoints are inside ``cit_cmd``, in the 64-bit adds of the performance
+counters, from the job tracker's ``u_track.live_q[0]`` and from
+``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q`` through
+30 to 35 cells, as in its link on e541185. The zero threshold paths of the
+default build do not exist there, because the skip logic is built only with
+``HAS_SKIP``. These counter paths keep less than a fifth of the period
+before placement and must be checked after it. Its ten worst hold endpoints
+at BC are those of the default build, on the same RAM of ``cit_kvq``.
 
 .. list-table:: Cells of ``cit_top``, each build
    :header-rows: 1
@@ -1046,61 +1118,63 @@ left to hold repair after clock-tree synthesis. The minimal build was still bein
      - Macros each
    * - ``cit_core``, timing model
      - 4
-     - 2,533,778
-     - not linked
-     - 188
+     - 1,782,222
+     - 1,620,443
+     - 205 (204 minimal)
    * - ``cit_gbuf``
      - 1
-     - 115,353
-     - not linked
+     - 114,327
+     - 114,327
      - 64
    * - ``cit_kvq``, own logic
      - 1
      - 753,766
-     - not linked
+     - 753,766
      - 17
    * - ``cit_fp32_mul`` in ``cit_kvq``
      - 21
      - 4,845
-     - not linked
+     - 4,845
      - 0
    * - ``cit_recip`` in ``cit_kvq``
      - 5
      - 24,942
-     - not linked
+     - 24,942
      - 0
    * - ``cit_stmu``
      - 1
-     - 148,978
-     - not linked
+     - 193,085
+     - 93,655
      - 0
    * - ``cit_dma``
      - 1
      - 31,091
-     - not linked
+     - 31,091
      - 0
    * - ``cit_cmd``
      - 1
      - 71,467
-     - not linked
+     - 60,917
      - 0
    * - ``cit_top``, own logic
      - 1
      - 6
-     - not linked
+     - 6
      - 0
    * - ``cit_top``, in all
      -
-     - 11,482,228
-     - not linked
-     - 833
+     - 8,519,085
+     - 7,761,989
+     - 901 (897 minimal)
 
-A core is 2,533,778 cells and 188 macros in the default build and
-not yet linked in the minimal one, with its FMCU, RFU and Post. The
+A core is 1,782,222 cells and 205 macros in the default build and 1,620,443
+cells and 204 macros in the minimal one, with its FMCU, RFU and Post. The
+minimal core has no INT8 inverse RAM in Post, hence one macro less. The
 multipliers and reciprocals of ``cit_kvq`` are its parts and are counted
 beside it. The own logic of ``cit_top`` counts 6 cells here and 15 in its
 part run, where the six unit instances are black boxes that the count
-includes.
+includes. The ``cit_kvq`` netlist is that of cb8f939 (Part netlists of the
+final links).
 
 In the path tables below a timing model is one level, and a path that ends
 at a model input counts only the cells ahead of it. The startpoint is the
@@ -1203,23 +1277,56 @@ core. Flop names lose the cell suffix that Yosys adds.
      - ``u_kvq/u_rotate.u_round.out_lanes[31]``
      - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[31]``
 
-Before the cores were linked, ``cit_top`` was linked with them left open,
-and in the default build with ``cit_kvq`` open as well (the last rows of
-the table of linked runs). No path into or out of an open part is timed
-there. The worst setup paths of both runs are inside ``cit_cmd``, in the
-64-bit adds of the performance counters: from
-``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q[127]``
-through 30 cells (+453.8 ps, default build), and from the job tracker's
-``u_track.live_q[0]`` into ``u_regs.perf_count_q[63]`` through 35 cells
-(+296.7 ps, minimal build). Alone, the ten worst paths of ``cit_cmd`` start
-at its input ports, which the budget puts 500 ps into the cycle. In the
-block those ports are flops of ``cit_dma`` (+517.0 ps and +525.9 ps there),
-so the counter paths from the unit's own registers come first. They keep
-less than a fifth of the period before placement and must be checked after
-it.
+.. list-table:: Ten worst setup endpoints at WC, minimal build
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - +296.7
+     - 35
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[63]``
+   * - +312.5
+     - 33
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[127]``
+   * - +331.7
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[62]``
+   * - +347.8
+     - 32
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[126]``
+   * - +371.8
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[61]``
+   * - +385.4
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[125]``
+   * - +386.4
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[60]``
+   * - +425.5
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[124]``
+   * - +426.3
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[59]``
+   * - +440.1
+     - 30
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[123]``
 
 The paths between units that no part run saw, as the ``BETWEEN`` lines of
-the default build give them. Each figure is the worst over the pins of
+the default build on e8e9dc9 give them. Each figure is the worst over the pins of
 that boundary at both corners. A path can start in a third unit when the
 driving unit passes a signal on without a register, as the drain bits of
 ``cit_cmd`` do through ``cit_stmu`` and ``cit_dma``.
@@ -1240,7 +1347,7 @@ driving unit passes a signal on without a register, as the drain bits of
      - +60.7
      - ``make synth UNIT=cit_core``
    * - ``cit_sas`` into ``cit_rfu`` (``sas_rfu_oprev``)
-     - +2,148.1
+     - +2,147.2
      - +62.9
      - same
    * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
@@ -1249,11 +1356,11 @@ driving unit passes a signal on without a register, as the drain bits of
      - +113.7 (``rfu_sas_score_credit``)
      - same
    * - FMCU results into ``cit_rfu``
-     - +1,195.8
-     - +117.7
+     - +1,138.2
+     - +106.7
      - same
    * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
-     - +1,896.5 and +1,345.3
+     - +1,896.5 and +1,435.1
      - +121.2 and +50.3
      - same
    * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
@@ -1266,16 +1373,20 @@ driving unit passes a signal on without a register, as the drain bits of
      - same
    * - the drain bits at the core's ports, through its own logic, into
        ``cit_post`` and ``cit_sas``
-     - +1,158.4 and +1,471.5, with the 500 ps input budget
-     - +101.9 and +96.1
+     - +788.8 and +1,469.6, with the 500 ps input budget
+     - +100.3 and +96.1
      - same
    * - the zero threshold register of ``cit_cmd`` into the four cores
      - +156.6, the worst path of the block
-     - +85.0 for any ``cit_cmd`` path into a core
+     - +96.1 for any ``cit_cmd`` path into a core
      - ``make synth UNIT=cit_top``
-   * - the drain bits of ``cit_cmd`` into ``cit_stmu``, and through it into
-       the slot allocator of ``cit_gbuf``
-     - +670.1
+   * - the pending queue of ``cit_stmu`` into the slot allocator of
+       ``cit_gbuf`` (``u_post.u_pending_fifo.read_ptr``)
+     - +596.2
+     - +57.7
+     - same
+   * - the drain bits of ``cit_cmd`` into ``cit_stmu``
+     - +897.7
      - +48.7
      - same
    * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
@@ -1283,70 +1394,70 @@ driving unit passes a signal on without a register, as the drain bits of
      - +50.9
      - same
    * - ``cit_kvq`` done sequence into ``cit_stmu``
-     - +913.4
-     - +57.2
+     - +873.8
+     - +56.7
      - same
    * - the cores into ``cit_stmu`` (drained flags, post ready)
-     - +1,053.1
-     - +242.5
+     - +1,052.2
+     - +231.7
      - same
    * - ``cit_dma`` address generator into ``cit_stmu``
-     - +1,111.0
-     - +94.6
+     - +1,041.7
+     - +87.2
      - same
    * - ``cit_kvq`` packer writes into the crossbar queue of ``cit_gbuf``
-     - +1,228.5
-     - +84.7
+     - +1,187.1
+     - +73.3
      - same
    * - ``cit_cmd`` into ``cit_dma`` and ``cit_kvq``, the worst setup paths
        through the drain bits
-     - +1,212.8 and +1,463.0
-     - +62.5 and +99.4
+     - +1,173.3 and +1,490.8
+     - +62.5 and +109.3
      - same
    * - the cores' write beats into ``cit_dma``
      - +1,335.4
-     - +309.0
+     - +320.8
      - same
-   * - ``cit_gbuf`` grants into ``cit_stmu``
-     - +1,392.0
-     - +54.9
+   * - ``cit_gbuf`` into ``cit_stmu`` (accept enable, grants)
+     - +1,524.5
+     - +63.5
      - same
-   * - the cores' decrements into the slot allocator of ``cit_gbuf``
-     - +1,484.0
-     - +169.0
+   * - the cores' read requests and decrements into ``cit_gbuf``
+     - +1,683.1
+     - +102.6
      - same
    * - ``cit_stmu`` into ``cit_kvq``
-     - +1,627.9
+     - +1,643.8
      - +74.3
      - same
    * - ``cit_stmu`` into ``cit_cmd``
-     - +1,643.3
+     - +1,680.4
      - +44.7
      - same
    * - ``cit_dma`` write ready into the cores
-     - +1,706.2
+     - +1,704.6
      - +84.7
      - same
    * - ``cit_gbuf`` ready into ``cit_kvq`` and ``cit_dma``
-     - +1,778.1 and +1,849.6
-     - +54.5 and +77.9
+     - +1,788.7 and +1,857.1
+     - +49.6 and +76.3
      - same
    * - the landing queue of ``cit_dma`` into ``cit_kvq`` and ``cit_gbuf``
-     - +1,874.5 and +1,743.9
-     - +76.3 and +76.5
+     - +1,874.8 and +1,774.8
+     - +76.2 and +87.9
      - same
    * - ``cit_stmu`` requests into ``cit_dma``
-     - +1,885.3
-     - +67.9
+     - +1,888.5
+     - +67.6
      - same
    * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
        (``gbuf_core_rdata``)
-     - at least +1,983.0, the worst path from ``cit_gbuf`` into the core
+     - at least +1,987.6, the worst path from ``cit_gbuf`` into the core
        models (``gbuf_core_dec_ready``)
      - +42.2
      - same
    * - ``cit_stmu`` posts into the cores
-     - +1,991.1
+     - +2,001.3
      - +46.3
      - same
    * - the error flags of ``cit_kvq`` into ``cit_cmd``
@@ -1357,7 +1468,12 @@ driving unit passes a signal on without a register, as the drain bits of
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-The minimal links of ``cit_post``, ``cit_core`` and ``cit_top`` were still running at 02:50.
+Every link of the table of linked runs finished in both builds. One part
+netlist was not synthesized again on e8e9dc9, for time: ``cit_kvq`` is
+linked from cb8f939 with its shorter drain delay. ``make synth-part
+UNIT=cit_kvq`` took 30 minutes on the RTL of the timing fix, and the new
+constant adds a bit to each tag's drain age counter, far from the worst
+paths of the unit.
 
 Global buffer
 ~~~~~~~~~~~~~
@@ -1510,7 +1626,7 @@ Area
 ----
 
 Each core's support units came out larger than its multiplier array. In the
-linked runs of Whole block ``cit_rfu`` has 742,934 cells and ``cit_post``
+linked runs on e541185 ``cit_rfu`` had 742,934 cells and ``cit_post``
 679,207, against 825,608 for the eight DPUs of ``cit_fmcu``. Most of the
 difference was storage held in flops. The RFU score buffers and the Post
 row-group buffers were each 16 banks of exactly 4,096 bits, the wrapper's
@@ -1716,13 +1832,44 @@ tables below), without pipeline registers.
 
 The RFU falls from 493,697 to 113,957 cells and Post from 464,629 to 92,813,
 77% and 80% fewer, and the cell area with the macros from 71,791 to
-21,564 um2 and from 64,208 to 16,394 um2. With their parts, which did not
-change, the two units come to about 363,000 and 307,000 cells in place of
-742,934 and 679,207. Each core loses about 750,000 cells and the block about
-3.0 million of its 10.3 million. These linked figures are sums with the
-parts' cells of the linked runs of Whole block, because ``make synth`` of
-``cit_rfu``, ``cit_post``, ``cit_core`` and ``cit_top`` was not run again
-here.
+21,564 um2 and from 64,208 to 16,394 um2. The linked runs of Whole block
+give the rest, before on the RTL of e541185 and after on e8e9dc9:
+
+.. list-table:: Linked cells before and after the buffers moved to macros
+   :header-rows: 1
+
+   * - Run
+     - Cells before
+     - Cells after
+     - Change
+   * - ``make synth UNIT=cit_rfu``, with its 17 exponent units
+     - 742,934
+     - 363,194
+     - -51%
+   * - ``make synth UNIT=cit_post``, with its multipliers and reciprocals
+     - 679,207
+     - 307,391
+     - -55%
+   * - ``make synth UNIT=cit_core``, one core
+     - 2,533,778
+     - 1,782,222
+     - -30%
+   * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
+     - 2,360,305
+     - 1,620,443
+     - -31%
+   * - ``make synth UNIT=cit_top``, the block
+     - 11,482,228
+     - 8,519,085
+     - -26%
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal``
+     - 10,693,425
+     - 7,761,989
+     - -27%
+
+Each core loses 751,556 cells in the default build. The block also gains
+44,107 cells in ``cit_stmu`` and loses 1,026 in ``cit_gbuf`` with their own
+changes, and the macros go from 833 to 901 (17 more per core).
 
 Post gains 89.7 ps of setup at WC. The worst path of the RFU is the one it
 had before, from the preparation select ``prep_buf_q`` through a buffer
