@@ -70,15 +70,16 @@ with `CIT_HAS_STA`, `CIT_HAS_SKIP` and `CIT_HAS_INT8OUT` at 0 is
 Every figure below was measured in simulation or in the flow on this
 repository, with the make target named beside it.
 
-This is not yet release 1.0. The placed global buffer misses timing by
-482.0 ps, the layout of most units, the synthesis of `cit_stmu` and of the
-minimal build and the top-level link with the fixed `cit_kvq` are open, and
-the missed targets are listed under Known issues.
+This is not yet release 1.0. Most units have not been through layout, the
+gate-level smoke test has no valid result, the global buffer has not been
+placed again since its timing fix, and target 1 in full, the 8-head target 2
+run and the long jobs have not been run on this RTL. The missed targets and
+open checks are listed under Known issues.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.01% (8,646,715 busy cycles), bit-exact, key sets of all 32,768 query rows checked, with the rotation and the V middles (FMCU latency 14). The registered K and V buffer writes of `cit_sas` came after this run and leave one pass (one head, 512 queries) at 144,802 busy cycles, the same as before them | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
-| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 73.48% (missed), DRAM bytes 1.0000 times the minimum for 30 KV slots (32,505,856 bytes, compulsory 12,582,912), quantizer 1,243.7 cycles per KV tile in the job (budget 1,024, missed, before the quantizer's share of the buffer banks and not run since), bit-exact, key sets of 16,384 query rows checked. The RTL before the V middles, with 31 KV slots, gave 74.47% and 31,850,496 bytes. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.01% (8,646,715 busy cycles), bit-exact, key sets of all 32,768 query rows checked, with the rotation and the V middles (FMCU latency 14). The registered K and V buffer writes of `cit_sas` came after this run and leave one pass (one head, 512 queries) at 144,802 busy cycles, the same as before them. One pass on this release's RTL takes 144,714 busy cycles (90.57%); the 8-head run was not made on it | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
+| target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | one head (`CIT_PERF_HEADS=1`): 89.52% (met; 2,342,683 busy cycles), DRAM bytes 1.0484 times the minimum for 30 KV slots (34,078,720 against 32,505,856, compulsory 12,582,912, met), bit-exact, key sets of 16,384 query rows checked, with two KV slots kept out of residency and the quantizer's share of the buffer banks (73.48% and 1.0000 before). The quantizer's service in the job is 1,206.1 cycles per KV tile (budget 1,024, missed; 1,243.7 before), so `perf_window` fails on it. The 8-head run was not made | `CIT_PERF_HEADS=1 make perf` (perf_window) |
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles. Joined to the global buffer with four cores copying KV slots (3.1 words per cycle): 1,016.1 for the 25 of 30 tiles that landed ahead, 1,027.1 over all 30, 1,070.7 landing just in time; the arbitration before gave 1,271.1 | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
@@ -91,18 +92,19 @@ the missed targets are listed under Known issues.
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
-| `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 90,166 with `cit_fmcu_mid`, +557.4 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
+| `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 92,569 with `cit_fmcu_mid` and the shared FP32 product rounding, +594.1 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
 | `cit_gbuf` (banks, crossbar with request queues and the quantizer's share, registered alloc ready and decrement inputs, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,101.2 ps setup at WC, from the alloc class port into the allocation ready and the grant register, +7.5 ps hold at BC on the RAM address pins before clock-tree synthesis, 114,327 cells, 64 macros. Before the decrement register: +1,119.9 ps on a decrement input, +7.5 ps hold at BC (+67.0 ps at WC), 115,353 cells | `make synth-part UNIT=cit_gbuf` |
 | `cit_gbuf` after placement, estimated wires | no negative slack at 2,500 ps | -482.0 ps setup at WC (missed, 4 endpoints) with the crossbar's request queues, on the slot allocator's decrement inputs (`core_gbuf_dec`, `kvq_gbuf_dec`) through the count update into the registered allocation ready; +9.9 ps hold at BC, 204,594 cells and 64 macros after placement. The old crossbar gave -81.2 ps on its arbitration. The decrement inputs are now registered, and that RTL has not been placed | `make place UNIT=cit_gbuf` |
-| `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, 71,467 cells; `cit_dma` +1,100.5 / +72.8 ps, 31,063 cells | `make synth-part UNIT=...` |
+| `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, +36.2 ps hold at BC, 71,467 cells (minimal build +126.5 / +36.2 ps, 60,917 cells); `cit_dma` with its reset fixes +1,001.1 / +36.7 ps, 31,091 cells | `make synth-part UNIT=...`, `SYN_BUILD=minimal` |
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
+| `cit_stmu` after synthesis, 28 residency entries, a KV reserve of 2, 32 issued fetches in the post stage | no negative slack at 2,500 ps | +721.7 ps setup at WC, 193,085 cells; minimal build +761.9 ps, 93,655 cells. Before the reserve: +695.1 / +34.4 ps and 148,978 cells (minimal +677.3 / +34.9 ps, 64,617 cells) | `make synth-part UNIT=cit_stmu`, `SYN_BUILD=minimal` |
 | `cit_kvq` after synthesis, whole | no negative slack at 2,500 ps | +901.3 ps setup at WC (worst on the landing snoop's V bounds), with the rotation's exponent maximum as a balanced tree and an operand register ahead of the lane subtractors, both without a latency change; -2.0 ps hold at BC on RAM data pins before clock-tree synthesis; 753,792 cells and 17 macros. The first whole run missed by 830.4 ps on those two paths. Alone, `cit_kvq_rotate` keeps +472.8 ps and `cit_kvq_lane` +981.5 ps | `make synth-part UNIT=cit_kvq`; `make synth UNIT=cit_kvq_rotate`, `UNIT=cit_kvq_lane` |
-| `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +847.9 / +30.8 ps (825,608 cells), `cit_rfu` +684.9 / -1.3 ps (742,934 cells, the hold figure on RAM data pins before clock-tree synthesis), `cit_post` +170.2 / +7.2 ps (679,207 cells) | `make synth UNIT=...` |
+| `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +935.1 / +30.8 ps (844,832 cells, both builds); `cit_rfu` +629.9 / -0.5 ps (363,194 cells and 32 macros, 742,934 cells before its score buffers moved to macros); `cit_post` +1,039.7 / -2.0 ps (307,391 cells and 17 macros, 679,207 before; minimal build +1,135.6 / +7.2 ps, 149,131 cells). The hold figures are on RAM pins before clock-tree synthesis | `make synth UNIT=...`, `SYN_BUILD=minimal` |
 | `cit_rfu` and `cit_post` own logic, score and row-group buffers on register-file macros (the row above is from before) | reported | `cit_rfu` 113,957 cells and 32 macros (493,697 and 24 before), +629.9 ps setup at WC, +19.1 ps hold at BC; `cit_post` 92,813 cells and 17 macros (464,629 and 8 before), +1,039.7 ps, -2.0 ps hold at BC on the inverse RAM's address pins before clock-tree synthesis. Flop-array bits 5,376 and 9,468 (70,912 and 77,052 before) | `make synth-part UNIT=cit_rfu`, `UNIT=cit_post` |
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 1,782,222 cells and 205 macros (2,533,778 and 188 before the RFU and Post buffers moved to macros); minimal build +25.4 / +2.4 ps, 1,620,443 cells and 204 macros | `make synth UNIT=cit_core`, `SYN_BUILD=minimal` |
 | `cit_top` linked, four core models, both builds | no negative slack at 2,500 ps | default build +156.6 ps setup at WC (the zero threshold register of `cit_cmd` into the four cores), -2.0 ps hold at BC on the data pins of a `cit_kvq` RAM before clock-tree synthesis, 8,519,085 cells and 901 macros (11,482,228 and 833 before the RFU and Post buffers moved to macros). Minimal build +296.7 ps setup at WC (the performance counter adds of `cit_cmd`), -2.0 ps hold at BC on the same RAM, 7,761,989 cells and 897 macros (10,693,425 before). `cit_kvq` is linked from its netlist of cb8f939, whose drain age constant is shorter than in this RTL | `make synth UNIT=cit_top`, `SYN_BUILD=minimal`, with `SYN_IMPORT` (Implementation, Whole block) |
-| layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_dma` with its reset fixes passed clock-tree synthesis and global route (+449.2 / +40.7 ps) and its detailed route was stopped after 33 minutes at 8.3 GB. `cit_gbuf_bank` missed after two attempts (-8.2 ps hold at BC after global route, 2,916 router violations after the first detailed-route pass). 8 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with one unit synthesized, smoke test | bit-exact | `cit_dma`: pass (12,337 cycles), on its netlist from before its two reset fixes (one output gate, one tag gated while no burst is open), not run again since. `cit_cmd`: fails with the platform's cell models, whose reset flop races in Verilator (Known issues). With a plain model of that flop the netlist of `cit_cmd_ring` matches its RTL in a side-by-side simulation, and the top-level test with it was not run, for want of a build slot | `make gate-test UNIT=cit_dma`, `UNIT=cit_cmd` |
+| layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_post_recip` (+671.5 / +5.9 ps), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_gbuf_bank` with its macros placed by script: every net routed, 0 DRC, +1,306.1 ps setup at WC, -1.7 ps hold at BC (missed after three attempts). `cit_dma` passed global route (+449.2 / +40.7 ps), and its detailed route was stopped twice for memory (third attempt, missed). The minimal `cit_rfu_rfe` was still running at the time of writing. `cit_cmd`, `cit_sas` and `cit_stmu` are laid out by their parts, and none of those runs was made. 19 of the 28 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
+| gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | not known. The platform's model of the reset flop `DFFASRHQNx1` races in Verilator (two flops of a chain move on one clock edge; Icarus simulates it right), so the earlier results with `cit_dma` (pass) and `cit_cmd` (fail) do not count. With a plain model of that flop the netlist of `cit_cmd_ring` matches its RTL in a side-by-side simulation. `gate-test` now compiles a clocked model of the cell (`dv/gate/cit_gate_dffasr.v`), and its runs with `cit_dma` and `cit_cmd` had not got a build slot in time | `make gate-test UNIT=cit_dma`, `UNIT=cit_cmd` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
@@ -136,26 +138,16 @@ with its reason.
   hit again (at most 2 posts of a slot unread). window_reuse and window_cover
   reach the case (50 and 44 hits on a slot with unread posts, at most 4 and 6
   posts unread, against a count that holds 7).
-- Target 2 is missed after three attempts. The full grid with one head gives
-  73.48% against 80%, with the DRAM bytes at the model's minimum
-  (`CIT_PERF_HEADS=1 make perf`, perf_window, which fails on this). The
-  V middles cost one KV slot (30 instead of 31), which raised the byte
-  minimum by 2.1% and took 1.0 point of utilization (74.47% before). The 8-head
-  run was not made. The quantizer serves a d = 128 KV tile in 1,018.1 cycles
-  when its tiles have landed ahead and 1,068.2 when they land just in time
-  (`make test-kvq`), but in the job it took 1,243.7 cycles per tile, where
-  the cores' reads share its banks (design review finding X4). The quantizer
-  now has a guaranteed share of the banks (Microarchitecture, Global buffer),
-  and its unit test with the global buffer and four cores copying KV slots
-  gives 1,016.1 cycles per tile that landed ahead (1,271.1 with the old
-  arbitration). The main limit of that run was the tile manager's wait for a
-  victim: a group's union box is larger than the 30 KV slots, so a miss
-  waited until every core had copied the tile it replaced. The tile manager
-  now keeps two KV slots out of residency and releases a victim once its
-  posts are counted, which gives 91.38% at 1.048 times the byte minimum in
-  its timed unit model (`make test-stmu STMU_CASE=timed_16x32x32`, 75.87%
-  before). The top-level run on this RTL is not yet made (Verification,
-  Target 2).
+- Target 2 is met in utilization and bytes with one head (89.52% at 1.0484
+  times the byte minimum, `CIT_PERF_HEADS=1 make perf`), but `perf_window`
+  fails on the quantizer's service in the job, 1,206.1 cycles per d = 128 KV
+  tile against the 1,024 budget (1,243.7 before the quantizer's share of the
+  banks). In the job, 1,032 K and V items queued behind the one ahead took
+  528.8 cycles each (1,057.6 per tile) and 792 items started cold, at 699.8
+  cycles each. Why so many items start cold in the job was not analysed.
+  The unit test with four cores copying KV slots gives
+  1,016.1 cycles per tile that landed ahead (`make test-kvq`). The 8-head run
+  was not made.
 - The whole block is timed before placement and through timing models.
   `make synth UNIT=cit_top` links the unit netlists and times them in
   OpenSTA with a timing model per core, because the 8.5-million-cell block
@@ -165,7 +157,8 @@ with its reason.
   after clock-tree synthesis. The `cit_kvq` netlist linked is that of its timing fix, one RTL
   constant (the drain delay) older than this release, and was not
   synthesized again for time (Implementation, Whole block).
-- The placed global buffer missed by 482.0 ps at WC (`make place
+- The global buffer has not been placed since its timing fix. Its last
+  placement missed by 482.0 ps at WC (`make place
   UNIT=cit_gbuf`, 3.5 hours on the shared machine), on paths from the slot
   allocator's decrement ports (`core_gbuf_dec`, `kvq_gbuf_dec`, each
   arriving 500 ps into the cycle by the SDC's port budget) through the slot
@@ -175,21 +168,23 @@ with its reason.
   later, and the placement has not been run again. The allocation ready is a
   flop, so a request for a class without a free slot waits one more cycle and
   two allocations are at least two cycles apart.
-- Layout is met for five of the 15 runs of `make pnr`: `cit_recip`,
-  `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and `cit_fp32_mul`. The
-  detailed route of `cit_dma` holds about 8 GB whatever its thread count and
-  needs about three hours with 9 GB free, which this shared machine did not
-  have. `cit_gbuf_bank` missed twice: its macros sit on the bottom edge with
-  the clock pins away from the core, so the macro clock arrives late and the
-  hold at the macro inputs fails (-8.2 ps after global route, 2,916 router
-  violations). It needs the macro-placement script that `cit_gbuf` already
-  has. `cit_post_recip`, the minimal `cit_rfu_rfe`, `cit_kvq_lane` at 4 of
-  16 lanes, `cit_sas`, `cit_cmd` and `cit_stmu` in both builds were not run,
-  for time, and `cit_sas`, `cit_cmd` and `cit_stmu` (80,000 to 150,000
-  cells) have no parts chosen yet. `cit_rfu_rowsum` and `cit_post_scale`
-  (45,207 and 59,663 cells, past 40,000) were taken off the list, and only
-  the FP32 adder, multiplier and reciprocal inside them are laid out
-  (Implementation, Layout).
+- Layout is met for six of the 28 runs of `make pnr`: `cit_recip`,
+  `cit_post_recip`, `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and
+  `cit_fp32_mul`. `cit_gbuf_bank` missed after three attempts. With its
+  macros placed by script (`syn/cit_gbuf_bank_macros.tcl`) it is routed with
+  no DRC violation and meets setup, but hold at BC misses by 1.7 ps on the
+  write data into one macro, whose clock arrives 33 ps after the flop that
+  the input delays refer to. A hold margin for the repair after global route
+  was not tried. `cit_dma` missed after three attempts. Its detailed route
+  needs about 9 GB for about three hours, and on this shared machine it was
+  stopped twice in its first iteration when memory ran short, so its figures
+  after global route (+449.2 / +40.7 ps) are its best. The minimal
+  `cit_rfu_rfe` was still running at the time of writing. `cit_kvq_lane` at
+  4 of 16 lanes and the parts of `cit_cmd`, `cit_sas` and `cit_stmu` (80,000
+  to 150,000 cells, laid out by their parts, see Implementation, Layout) were
+  not run, for time. `cit_rfu_rowsum` and `cit_post_scale` (45,207 and
+  59,663 cells, past 40,000) are covered only by the FP32 adder, multiplier
+  and reciprocal inside them.
 - `make gate-test UNIT=cit_cmd` fails: in test registers the ring halts on
   its first descriptor, and in smoke no data moves. The netlist is right.
   The ASAP7 model of the reset flop `DFFASRHQNx1_ASAP7_75t_R` races in
@@ -197,8 +192,10 @@ with its reason.
   valid bits of the descriptor pipeline in `cit_cmd_ring` run ahead of their
   entries. Simulated with its cells' Liberty functions, the netlist of
   `cit_cmd_ring` matches its RTL (Implementation, Gate level). Every unit's
-  reset flops map to this cell, so every gate-level test in Verilator is
-  exposed to the race until `GATE_CELLS` uses a plain model of it.
+  reset flops map to this cell, so the earlier pass with `cit_dma` does not
+  count either. `make gate-test` now compiles a clocked model of the cell
+  (`dv/gate/cit_gate_dffasr.v`), and its runs with `cit_dma` and `cit_cmd`
+  did not get a build slot in time, so no gate-level smoke result stands.
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
