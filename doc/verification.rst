@@ -675,19 +675,21 @@ group, with 844 KV misses per unit.
 =========================== ================ ============================================
 figure                      one head         target
 =========================== ================ ============================================
-utilization                 73.00%           at least 80%
-``PERF_RD`` less descriptor 31,850,496 bytes at most 1.15 times the minimum (31,850,496),
+utilization                 89.52%           at least 80%
+``PERF_RD`` less descriptor 34,078,720 bytes at most 1.15 times the minimum (32,505,856),
                                              compulsory 12,582,912
-quantizer service           1,349.3 cycles   at most 1,024 cycles per KV tile
+quantizer service           1,206.1 cycles   at most 1,024 cycles per KV tile
 =========================== ================ ============================================
 
-These figures were taken before the quantizer rework below. The job is
-bit-exact and the key sets of its 16,384 query rows match. On this
-release's RTL the full grid was not measured, because its run did not finish
-in time. A 4x32x32 grid (``CIT_PERF_GRID_T=4``) gives 89.48% (89.41% before),
-the bytes at the minimum and 1,189.0 quantizer cycles per KV tile (1,215.1
-before). Queued items took 576.6 cycles each there, against 511.8 in the
-quantizer's unit test, where no core reads the global buffer.
+The run took 2,342,683 busy cycles on the RTL with the KV reserve, the
+quantizer's share of the buffer banks and 32 issued fetches in the post
+stage. It is bit-exact and the key sets of its 16,384 query rows match. The
+bytes are 1.0484 times the minimum, which is what the reserve costs in the
+tile manager's timed model as well. The test fails on the quantizer's
+service alone. In the job, 1,032 K and V items queued behind the one ahead
+took 528.8 cycles each and 792 items started cold at 699.8 cycles each. The
+figures before this round were 73.48%, the bytes at the minimum and 1,243.7
+cycles per KV tile (73.00% and 1,349.3 before the quantizer rework).
 
 The quantizer's service time per KV tile is, for each K or V work item in
 done order, the cycles from the later of its last landed beat and the
