@@ -1,4 +1,4 @@
-// Formal harness for the wait bounds of the write heads in cit_gbuf_xbar.
+// Formal harness for the write head wait bounds and the yield rules of cit_gbuf_xbar.
 module cit_gbuf_xbar_formal
   import cit_pkg::*;
 (
@@ -103,21 +103,90 @@ module cit_gbuf_xbar_formal
     end
   end
 
+  // SHARED TURN
+  // Own round-robin pointer per bank over the DMA and core heads that request it. The write
+  // head's yield must go to the head whose turn it is.
+  localparam int unsigned NUM_CLIENTS = 3 + NUM_CORES;
+  localparam int unsigned CLIENT_KVQ_RD = 1;
+  localparam int unsigned CLIENT_CORE_RD = 3;
+  localparam int unsigned CLIENT_ID_W = $clog2(NUM_CLIENTS);
+
+  typedef logic [CLIENT_ID_W-1:0] client_id_t;
+
+  client_id_t [ GBUF_BANKS-1:0] turn_last_q;
+  client_id_t [ GBUF_BANKS-1:0] turn_pick;
+  logic       [ GBUF_BANKS-1:0] turn_found;
+  logic       [ GBUF_BANKS-1:0] bank_to_shared;
+  logic                         write_yield;
+  logic                         waiting_read_on_yield;
+  logic       [GBUF_BANK_W-1:0] write_bank;
+
+  assign write_yield = u_dut.write_yield_s0;
+  assign write_bank  = u_dut.head_addr_s0[CLIENT_KVQ_WR][GBUF_BANK_W-1:0];
+
+  always_comb begin
+    for (int bank = 0; bank < GBUF_BANKS; bank++) begin
+      turn_found[bank] = 1'b0;
+      turn_pick[bank]  = '0;
+      for (int offset = 1; offset <= NUM_CLIENTS; offset++) begin
+        int candidate;
+        candidate = int'(turn_last_q[bank]) + offset;
+        if (candidate >= NUM_CLIENTS) candidate = candidate - NUM_CLIENTS;
+        if (!turn_found[bank] && (candidate != CLIENT_KVQ_RD) && (candidate != CLIENT_KVQ_WR)
+            && u_dut.bank_request_s0[bank][candidate]) begin
+          turn_found[bank] = 1'b1;
+          turn_pick[bank]  = client_id_t'(candidate);
+        end
+      end
+      bank_to_shared[bank] = turn_found[bank] && !u_dut.bank_request_s0[bank][CLIENT_KVQ_RD]
+          && !(u_dut.bank_request_s0[bank][CLIENT_KVQ_WR] && write_grant);
+    end
+    waiting_read_on_yield = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (write_yield && u_dut.core_blocked_s0[core]
+          && u_dut.head_valid_s0[CLIENT_CORE_RD+core]
+          && (u_dut.head_addr_s0[CLIENT_CORE_RD+core][GBUF_BANK_W-1:0] == write_bank)) begin
+        waiting_read_on_yield = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < GBUF_BANKS; bank++) begin
+      if (!rst_n) begin
+        turn_last_q[bank] <= client_id_t'(NUM_CLIENTS - 1);
+      end else if (bank_to_shared[bank]) begin
+        turn_last_q[bank] <= turn_pick[bank];
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
       assert (!(dma_head && dma_wait_q >= wait_t'(DMA_WAIT_MAX)) || dma_grant);
       assert (!(write_head && write_wait_q >= wait_t'(KVQ_WRITE_WAIT_MAX)) || write_grant);
+      assert (!write_yield || u_dut.client_grant_s0[turn_pick[write_bank]]);
+      for (int bank = 0; bank < GBUF_BANKS; bank++) begin
+        assert (!bank_to_shared[bank] || u_dut.client_grant_s0[turn_pick[bank]]);
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        assert (!u_dut.core_blocked_s0[core]
+            || !(u_dut.client_valid_s0[CLIENT_CORE_RD+core]
+                 || u_dut.client_grant_s0[CLIENT_CORE_RD+core]));
+      end
     end
   end
 
 `ifdef FORMAL_COVER
   // REACHABILITY
-  // Both bounds are reached, so neither is loose.
+  // Both bounds are reached, so neither is loose, and a write yields to the DMA past a core read
+  // that waits on its bank.
   always_comb begin
     if (rst_n) begin
       cover (dma_head && dma_wait_q == wait_t'(DMA_WAIT_MAX));
       cover (write_head && write_wait_q == wait_t'(KVQ_WRITE_WAIT_MAX));
+      cover (waiting_read_on_yield && dma_grant);
     end
   end
 `endif

@@ -49,6 +49,7 @@ module cit_gbuf_checker
     input logic [3+NUM_CORES-1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] queue_count_q,
     input gbuf_addr_t [3+NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0] queue_addr_q,
     input logic [3+NUM_CORES-1:0] client_grant_s0,
+    input logic [3+NUM_CORES-1:0] client_valid_s0,
     input logic [NUM_CORES-1:0][GBUF_REQ_DEPTH-1:0][1:0][$clog2(GBUF_REQ_DEPTH+1)-1:0] core_older_q,
     input logic [NUM_CORES-1:0] core_blocked_s0,
 
@@ -245,15 +246,16 @@ module cit_gbuf_checker
   // The quantizer's write wins over the DMA and the cores, except that a write head yields once
   // to a head of theirs on its bank that lost to the quantizer's read or write in the cycle
   // before.
-  client_mask_t client_asking;
-  client_mask_t client_on_write_bank;
-  client_mask_t client_lost_read;
-  client_mask_t client_lost_read_q;
-  client_mask_t client_lost;
-  client_mask_t client_lost_q;
-  logic         write_read_bank;
-  logic         write_yield;
-  logic         write_yielded_q;
+  client_mask_t                 client_asking;
+  logic         [NUM_CORES-1:0] core_waiting;  // an older write of the word is queued
+  client_mask_t                 client_on_write_bank;
+  client_mask_t                 client_lost_read;
+  client_mask_t                 client_lost_read_q;
+  client_mask_t                 client_lost;
+  client_mask_t                 client_lost_q;
+  logic                         write_read_bank;
+  logic                         write_yield;
+  logic                         write_yielded_q;
 
   function automatic logic same_bank(int client, int other);
     return queue_addr_q[client][0][GBUF_BANK_W-1:0] == queue_addr_q[other][0][GBUF_BANK_W-1:0];
@@ -264,7 +266,7 @@ module cit_gbuf_checker
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       client_on_write_bank[client] = same_bank(client, CLIENT_KVQ_WR);
       client_asking[client] = client_head_valid[client] && ((client < CLIENT_CORE_RD)
-          || !core_blocked_s0[(client-CLIENT_CORE_RD)%NUM_CORES]);
+          || !core_waiting[(client-CLIENT_CORE_RD)%NUM_CORES]);
       client_lost_read[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
           && client_head_valid[CLIENT_KVQ_RD] && same_bank(client, CLIENT_KVQ_RD);
       client_lost[client] = (client != CLIENT_KVQ_RD) && client_asking[client]
@@ -311,6 +313,90 @@ module cit_gbuf_checker
       client_head_valid[CLIENT_KVQ_WR]
       |-> client_grant_s0[CLIENT_KVQ_WR] == (!write_read_bank && !write_yield))
   else $error("gbuf quantizer write grant does not follow its precedence and yield");
+
+  // SHARED ROUND ROBIN
+  // A bank the quantizer leaves free goes to the first asking DMA or core head after the one
+  // served there last, in client order. The cycle in which the write head yields is one of
+  // these, so the yield moves the turn on like any other grant.
+  localparam int unsigned CLIENT_ID_W = $clog2(NUM_CLIENTS);
+
+  typedef logic [CLIENT_ID_W-1:0] client_id_t;
+
+  client_id_t   [GBUF_BANKS-1:0] shared_last_q;
+  client_id_t   [GBUF_BANKS-1:0] shared_pick;
+  logic         [GBUF_BANKS-1:0] bank_shared;
+  client_mask_t                  shared_granted_off_turn;
+
+  function automatic logic is_shared(int client);
+    return (client != CLIENT_KVQ_RD) && (client != CLIENT_KVQ_WR);
+  endfunction
+
+  always_comb begin
+    shared_granted_off_turn = '0;
+    for (int bank = 0; bank < GBUF_BANKS; bank++) begin
+      logic quantizer_takes;
+      logic found;
+      quantizer_takes = (client_head_valid[CLIENT_KVQ_RD]
+          && queue_addr_q[CLIENT_KVQ_RD][0][GBUF_BANK_W-1:0] == GBUF_BANK_W'(bank))
+          || (client_grant_s0[CLIENT_KVQ_WR]
+          && queue_addr_q[CLIENT_KVQ_WR][0][GBUF_BANK_W-1:0] == GBUF_BANK_W'(bank));
+      found = 1'b0;
+      shared_pick[bank] = '0;
+      for (int offset = 1; offset <= NUM_CLIENTS; offset++) begin
+        int   candidate;
+        logic eligible;
+        candidate = int'(shared_last_q[bank]) + offset;
+        if (candidate >= NUM_CLIENTS) candidate = candidate - NUM_CLIENTS;
+        eligible = is_shared(candidate) && client_asking[candidate];
+        if (!found && eligible
+            && queue_addr_q[candidate][0][GBUF_BANK_W-1:0] == GBUF_BANK_W'(bank)) begin
+          found = 1'b1;
+          shared_pick[bank] = client_id_t'(candidate);
+        end
+      end
+      bank_shared[bank] = !quantizer_takes && found;
+    end
+
+    // Cores on the word of the pick ride on its access
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      logic on_turn;
+      int   bank;
+      bank = int'(queue_addr_q[client][0][GBUF_BANK_W-1:0]);
+      on_turn = bank_shared[bank] && ((client == int'(shared_pick[bank]))
+          || ((client >= CLIENT_CORE_RD) && (shared_pick[bank] >= client_id_t'(CLIENT_CORE_RD))
+          && (queue_addr_q[client][0] == queue_addr_q[shared_pick[bank]][0])));
+      shared_granted_off_turn[client] = is_shared(client) && client_grant_s0[client] && !on_turn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_last_q <= {GBUF_BANKS{client_id_t'(NUM_CLIENTS - 1)}};
+    end else begin
+      for (int bank = 0; bank < GBUF_BANKS; bank++) begin
+        if (bank_shared[bank]) begin
+          shared_last_q[bank] <= shared_pick[bank];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < GBUF_BANKS; bank++) begin : g_shared_turn
+    a_shared_round_robin :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_shared[bank] |-> client_grant_s0[shared_pick[bank]])
+    else
+      $error("gbuf bank %0d not granted to client %0d, whose turn it is", bank, shared_pick[bank]);
+  end
+
+  a_shared_grant_on_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_granted_off_turn == '0)
+  else $error("gbuf DMA or core head granted out of its round-robin turn");
+
+  a_yield_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) write_yield |-> client_grant_s0[shared_pick[
+      queue_addr_q[CLIENT_KVQ_WR][0][GBUF_BANK_W-1:0]]])
+  else $error("gbuf quantizer write yielded to a head out of the round robin");
 
   // HEAD WAIT BOUNDS
   // The write order never holds a write back. A DMA head has at most one grant of each core
@@ -441,6 +527,41 @@ module cit_gbuf_checker
       end
     end
   end
+
+  // A core read waits while a write accepted before it, of its word, is still queued. A waiting
+  // read asks for no bank, so it is never granted, never loses to the quantizer and never takes
+  // a write head's yield.
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      core_waiting[core] = 1'b0;
+      for (int writer = 0; writer < 2; writer++) begin
+        int writer_client;
+        writer_client = (writer == 0) ? CLIENT_DMA_WR : CLIENT_KVQ_WR;
+        for (int entry = 0; entry < GBUF_REQ_DEPTH; entry++) begin
+          if (client_head_valid[CLIENT_CORE_RD+core]
+              && (older_expected[core][0][writer] > tally_t'(entry))
+              && (queue_addr_q[writer_client][entry] == queue_addr_q[CLIENT_CORE_RD+core][0]))
+          begin
+            core_waiting[core] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_waiting_read_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(core_waiting & client_grant_s0[CLIENT_CORE_RD+:NUM_CORES])))
+  else $error("gbuf core read granted while an older write of its word is queued");
+
+  a_waiting_read_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) client_valid_s0 == client_asking)
+  else $error("gbuf bank requests differ from the heads that may ask, waiting reads excluded");
+
+  a_core_wait_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (core_blocked_s0 & client_head_valid[CLIENT_CORE_RD+:NUM_CORES]) == core_waiting)
+  else $error("gbuf core read wait flag differs from the older writes of its word");
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_order
     for (genvar entry = 0; entry < GBUF_REQ_DEPTH; entry++) begin : g_entry
@@ -814,6 +935,7 @@ bind cit_gbuf cit_gbuf_checker u_gbuf_checker (
     .queue_count_q  (u_xbar.queue_count_q),
     .queue_addr_q   (u_xbar.queue_addr_q),
     .client_grant_s0(u_xbar.client_grant_s0),
+    .client_valid_s0(u_xbar.client_valid_s0),
     .core_older_q   (u_xbar.core_older_q),
     .core_blocked_s0(u_xbar.core_blocked_s0),
     .slot_held_q    (u_slots.slot_held_q),

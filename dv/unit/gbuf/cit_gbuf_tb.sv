@@ -164,6 +164,8 @@ module cit_gbuf_tb;
   int                         held_core_reads;
   int                         broadcast_hits;
   int                         same_cycle_cases;
+  int                         yield_cases;
+  int                         latest_grant_cases;
   int                         checked_reads;
   int                         post_reset_fires;
   logic                       post_reset_watch;
@@ -1128,6 +1130,209 @@ module cit_gbuf_tb;
     end
   endtask
 
+  // YIELD PAST A WAITING READ
+  // Two quantizer writes queue on one bank behind a quantizer read, and a core read of a word
+  // written by one of them arrives while the first write yields to the DMA. From then on the
+  // core read waits for that write, and the second write's yield must go to the DMA head that
+  // lost to the first write, never to the waiting read. With dma_word set the older write of
+  // the word is the DMA's second entry instead, which must not wait for the read's turn.
+  task automatic check_step(int step, int client, logic granted);
+    if (dut.u_xbar.client_grant_s0[client] != granted) begin
+      fail($sformatf("yield case cycle %0d: client %0d grant %0d, expected %0d", step, client,
+                     dut.u_xbar.client_grant_s0[client], granted));
+    end
+  endtask
+
+  task automatic yield_past_waiting_read(int core, logic dma_word);
+    int         reader_client;
+    int         bank;
+    gbuf_addr_t words             [5];
+    logic       known;
+
+    reader_client = CLIENT_CORE_RD + core;
+    bank = rand_below(GBUF_BANKS);
+    for (int index = 0; index < 5; index++) begin
+      words[index] = gbuf_addr_t'((128 + 16 * core + 2 * index + (dma_word ? 1 : 0)) * GBUF_BANKS
+          + bank);
+    end
+
+    // Cycle 0: the first write, the quantizer read and the first DMA write are accepted
+    client_valid[CLIENT_KVQ_WR] = 1'b1;
+    client_addr[CLIENT_KVQ_WR]  = words[0];
+    client_data[CLIENT_KVQ_WR]  = rand_word();
+    client_valid[CLIENT_KVQ_RD] = 1'b1;
+    client_addr[CLIENT_KVQ_RD]  = words[1];
+    client_valid[CLIENT_DMA_WR] = 1'b1;
+    client_addr[CLIENT_DMA_WR]  = words[2];
+    client_data[CLIENT_DMA_WR]  = rand_word();
+    tick();
+
+    // Cycle 1: the read takes the bank, and the second writes are accepted
+    client_valid[CLIENT_KVQ_WR] = 1'b1;
+    client_addr[CLIENT_KVQ_WR]  = dma_word ? words[4] : words[3];
+    client_data[CLIENT_KVQ_WR]  = rand_word();
+    client_valid[CLIENT_DMA_WR] = 1'b1;
+    client_addr[CLIENT_DMA_WR]  = dma_word ? words[3] : words[4];
+    client_data[CLIENT_DMA_WR]  = rand_word();
+    @(negedge clk);
+    #2;
+    if (!(gbuf_kvq_wr_ready && gbuf_dma_wr_ready)) fail("yield case: second writes not accepted");
+    check_step(1, CLIENT_KVQ_RD, 1'b1);
+    check_step(1, CLIENT_KVQ_WR, 1'b0);
+    check_step(1, CLIENT_DMA_WR, 1'b0);
+    tick();
+
+    // Cycle 2: the first write yields to the DMA, and the core read of words[3] is accepted
+    client_valid[reader_client] = 1'b1;
+    client_addr[reader_client]  = words[3];
+    @(negedge clk);
+    #2;
+    if (!gbuf_core_rd_ready[core]) fail("yield case: core read not accepted");
+    if (!dut.u_xbar.write_yield_s0) fail("yield case: first write did not yield");
+    check_step(2, CLIENT_DMA_WR, 1'b1);
+    check_step(2, CLIENT_KVQ_WR, 1'b0);
+    tick();
+
+    // Cycle 3: the first write takes the bank, and the read waits
+    @(negedge clk);
+    #2;
+    if (!dut.u_xbar.core_blocked_s0[core]) fail("yield case: core read not waiting in cycle 3");
+    check_step(3, CLIENT_KVQ_WR, 1'b1);
+    check_step(3, CLIENT_DMA_WR, 1'b0);
+    check_step(3, reader_client, 1'b0);
+    tick();
+
+    // Cycle 4: the second write yields to the DMA head, never to the waiting read
+    @(negedge clk);
+    #2;
+    if (!dut.u_xbar.write_yield_s0) fail("yield case: second write did not yield");
+    if (!dut.u_xbar.core_blocked_s0[core]) fail("yield case: core read not waiting in cycle 4");
+    check_step(4, CLIENT_DMA_WR, 1'b1);
+    check_step(4, CLIENT_KVQ_WR, 1'b0);
+    check_step(4, reader_client, 1'b0);
+    tick();
+
+    // Cycle 5: the second write takes the bank, and in cycle 6 the read follows it
+    @(negedge clk);
+    #2;
+    check_step(5, CLIENT_KVQ_WR, 1'b1);
+    check_step(5, reader_client, 1'b0);
+    known = expect_q[core+1].size() == 1 && expect_q[core+1][0].known;
+    tick();
+    @(negedge clk);
+    #2;
+    check_step(6, reader_client, 1'b1);
+    if (!known) fail("yield case: the word of the core read is not known to the model");
+    tick();
+    ticks(GBUF_RD_LATENCY + 2);
+    if (expect_q[core+1].size() > 0) fail("yield case: core read not served");
+    yield_cases++;
+    ticks(2);
+  endtask
+
+  task automatic yield_past_waiting_read_directed();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      yield_past_waiting_read(core, 1'b0);
+      yield_past_waiting_read(core, 1'b1);
+    end
+    if (yield_cases != 2 * NUM_CORES) begin
+      fail($sformatf("only %0d of %0d yield cases past a waiting read ran", yield_cases,
+                     2 * NUM_CORES));
+    end
+  endtask
+
+  // LATEST DMA GRANT
+  // Plays the worst case of the DMA head's wait on one bank. From cycle 0 the DMA head and four
+  // core heads wait on the bank, and the DMA is last in the round robin. The quantizer reads in
+  // cycle 0, its write head that yielded in cycle -1 takes cycle 1, and then three reads, a core
+  // grant and a write head that needs no yield repeat until the DMA head is granted in cycle 25.
+  // A DMA beat held at the port behind the full queue is accepted in cycle 26.
+  function automatic gbuf_addr_t bank_word(int bank, int row);
+    return gbuf_addr_t'(row * GBUF_BANKS + bank);
+  endfunction
+
+  function automatic int latest_grant_winner(int step);
+    int phase;
+    phase = step % 5;
+    if (step == 25) return CLIENT_DMA_WR;
+    if (step == 1) return CLIENT_KVQ_WR;
+    if (step == 0 || (step >= 2 && phase >= 2)) return CLIENT_KVQ_RD;
+    if (phase == 0) return CLIENT_CORE_RD + step / 5 - 1;
+    return CLIENT_KVQ_WR;
+  endfunction
+
+  task automatic dma_latest_grant();
+    int   bank;
+    int   row;
+    int   winner;
+    int   errors_before;
+    logic held_taken;
+
+    bank = rand_below(GBUF_BANKS);
+    row  = 300;
+    held_taken = 1'b0;
+    errors_before = errors;
+    for (int step = -3; step <= 26; step++) begin
+      int phase;
+      phase = (step + 10) % 5;
+
+      // Requests accepted in this cycle
+      if (step == -3 || step == -1 || (step >= 1 && step <= 23 && phase >= 1 && phase <= 3)) begin
+        client_valid[CLIENT_KVQ_RD] = 1'b1;
+        client_addr[CLIENT_KVQ_RD]  = bank_word(bank, row);
+        row++;
+      end
+      if (step == -2 || (step >= 5 && step <= 20 && phase == 0)) begin
+        client_valid[CLIENT_KVQ_WR] = 1'b1;
+        client_addr[CLIENT_KVQ_WR]  = bank_word(bank, row);
+        row++;
+        client_data[CLIENT_KVQ_WR]  = rand_word();
+      end
+      if (step == -3 || step == -2 || step == 0 || step == 1) begin
+        client_valid[CLIENT_DMA_WR] = 1'b1;
+        client_addr[CLIENT_DMA_WR]  = bank_word(bank, row);
+        row++;
+        client_data[CLIENT_DMA_WR]  = rand_word();
+      end
+      if (step == -1) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          client_valid[CLIENT_CORE_RD+core] = 1'b1;
+          client_addr[CLIENT_CORE_RD+core]  = bank_word(bank, row);
+          row++;
+        end
+      end
+
+      @(negedge clk);
+      #2;
+      if (client_valid[CLIENT_KVQ_RD] && !gbuf_kvq_rd_ready) begin
+        fail($sformatf("latest grant case: quantizer read not accepted in cycle %0d", step));
+      end
+      if (client_valid[CLIENT_KVQ_WR] && !gbuf_kvq_wr_ready) begin
+        fail($sformatf("latest grant case: quantizer write not accepted in cycle %0d", step));
+      end
+      if (step == -1 && !dut.u_xbar.write_yield_s0) fail("latest grant case: no yield in cycle -1");
+      if (step == 1 && !dut.u_xbar.write_yielded_q) fail("latest grant case: write not yielded");
+      if (step >= 0 && step <= 25) begin
+        winner = latest_grant_winner(step);
+        if (!dut.u_xbar.client_grant_s0[winner]
+            || dut.u_xbar.head_addr_s0[winner][GBUF_BANK_W-1:0] != GBUF_BANK_W'(bank)) begin
+          fail($sformatf("latest grant case: cycle %0d not granted to client %0d", step, winner));
+        end
+        if (step < 25 && dut.u_xbar.client_grant_s0[CLIENT_DMA_WR]) begin
+          fail($sformatf("latest grant case: DMA granted early, in cycle %0d", step));
+        end
+      end
+      if (step >= 1 && step <= 25 && gbuf_dma_wr_ready) begin
+        fail($sformatf("latest grant case: held DMA beat accepted in cycle %0d", step));
+      end
+      if (step == 26) held_taken = client_valid[CLIENT_DMA_WR] && gbuf_dma_wr_ready;
+      tick();
+    end
+    if (!held_taken) fail("latest grant case: held DMA beat not accepted in cycle 26");
+    ticks(20);
+    if (errors == errors_before) latest_grant_cases++;
+  endtask
+
   // RESET
   task automatic apply_reset(int cycles);
     // Assert between edges, as an asynchronous reset may.
@@ -1193,6 +1398,8 @@ module cit_gbuf_tb;
     held_core_reads = 0;
     broadcast_hits = 0;
     same_cycle_cases = 0;
+    yield_cases = 0;
+    latest_grant_cases = 0;
     checked_reads = 0;
     stale_drops = 0;
     applied_decs = 0;
@@ -1229,6 +1436,15 @@ module cit_gbuf_tb;
     // Core reads accepted as a write of their word is granted
     $display("[gbuf] write granted as a read is accepted");
     write_grant_read_directed();
+
+    // A write head's yield with a core read waiting on its bank
+    $display("[gbuf] write yield past a waiting core read");
+    yield_past_waiting_read_directed();
+
+    // The DMA head's latest grant
+    $display("[gbuf] DMA head granted in cycle 25");
+    dma_latest_grant();
+    if (latest_grant_cases != 1) fail("DMA latest grant case did not complete");
 
     // Random traffic on every client
     $display("[gbuf] random traffic");
@@ -1340,6 +1556,9 @@ module cit_gbuf_tb;
     $display("[gbuf] forwarded reads %0d, core reads held behind a write %0d", forward_hits,
              held_core_reads);
     $display("[gbuf] reads accepted as a write of their word was granted %0d", same_cycle_cases);
+    $display("[gbuf] write yields past a waiting core read %0d", yield_cases);
+    $display("[gbuf] DMA head granted in cycle 25 of its wait with a beat held behind it %0d",
+             latest_grant_cases);
     $display("[gbuf] quantizer ready drops %0d, write yields %0d, stream reads %0d with %0d stalls",
              kvq_ready_drops, kvq_write_yields, stream_kvq_reads, stream_kvq_stalls);
     if (errors != 0) begin
