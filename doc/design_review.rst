@@ -446,7 +446,8 @@ the histories of its reads, and the other cases by hand. The first draft of
 the bank share had the quantizer's writes in the round robin and a drop delay
 of 17 cycles. The text that was built gives its writes precedence and a delay
 of 27 cycles, so G1 is answered by a bound that no longer depends on the core
-count.
+count. A second reviewer then read the text that was built, with the same
+exhaustive search of one bank, and raised G4 to G6.
 
 .. list-table::
    :header-rows: 1
@@ -519,6 +520,54 @@ count.
      - Stated in Global buffer (low from the cycle after an add; idle and
        free two cycles after the last decrement).
      - ``make test-gbuf``
+   * - G4
+     - The worst case given for the DMA head (three reads, a write that has
+       yielded, a yield, repeated) grants the fifth shared turn in cycle 24,
+       not 25. The case that reaches 25 starts with a read, then a write head
+       that yielded before cycle 0, then repeats three reads, a core grant and
+       a new write head that needs no yield. Its cycles 0 to 4 all go to the
+       quantizer, so "four of every five cycles" in Drops by job tag was
+       false.
+     - low
+     - Global buffer gives this case as a table and bounds only the total
+       (the k-th shared grant by cycle 5k). Drops by job tag says the same.
+       The figures 25 and 27 stay.
+     - ``make test-gbuf`` (directed case with the DMA granted in cycle 25
+       and a held beat accepted in 26), ``make formal-gbuf_xbar_wait`` and
+       its cover run
+   * - G5
+     - The late-beat abort stream of ``make test-kvq`` was said to land the
+       beat in cycle 26. With the real quantizer's address-order reads the
+       DMA head is granted by cycle 10 (the reviewer's search), so a DMA
+       wait to cycle 25 is never run with the quantizer.
+     - medium
+     - The stream runs the quantizer without the buffer and drives its
+       landing snoop directly, so the beat is taken in cycle 26 and the
+       capture, drop and clear that follow are simulated. The drop pushes
+       its decrement in cycle 27, the FIFO has no bypass, and the landed
+       count is cleared from cycle 28 on, after the count of the beat in 27
+       (``cit_kvq_work``, ``cit_kvq_land``). A clear in the same cycle as a
+       beat would win. The wait to cycle 25 is reached in the proof's cover
+       run and in the buffer's directed case, never with the real
+       quantizer. Drops by job tag now says which part runs where.
+     - ``make test-kvq`` (late-beat abort stream), ``make test-gbuf``,
+       ``make formal-gbuf_xbar_cover``
+   * - G6
+     - It was not stated who receives a write head's yield, or whether a
+       core read waiting for an older write of its word counts as a head
+       that lost. A fixed-priority yield would starve the DMA head, and a
+       waiting read that took the yield would read a stale word or, behind a
+       DMA write of its word, deadlock.
+     - low
+     - Refuted against the RTL. In ``cit_gbuf_xbar`` a waiting read is taken
+       out of the requests (``client_valid_s0``), so it neither requests,
+       loses, nor takes a yield, and a yielded cycle is granted by the bank's
+       round robin, which moves its pointer on every DMA or core grant. Both
+       rules are now stated in Global buffer, and the checker asserts them
+       with its own round-robin pointer and write tallies.
+     - ``make test-gbuf`` (directed yield past a waiting read, older write
+       from each client), ``make formal-gbuf_xbar_wait`` (yield by round
+       robin) and its cover run
    * - V1
      - A tag's count of done messages survives an abort between the K and V
        done messages of a fetch, so the tag's next job starts a fetch before

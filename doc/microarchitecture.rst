@@ -49,7 +49,9 @@ its ready stay high.
   that it yields the bank once to a head of the DMA or of a core that lost its
   bank to the quantizer's read or write in the cycle before.
 * The DMA and the four cores share each bank by round robin. Reads of one word
-  by several cores in one cycle share one bank access.
+  by several cores in one cycle share one bank access. A cycle that a write
+  head yields is granted by this round robin, among all DMA and core heads
+  that request the bank, and the grant moves the pointer like any other.
 * A core's data returns in request order, marked by ``gbuf_core_rdata_valid``,
   no earlier than ``GBUF_RD_LATENCY`` cycles after the handshake and later when
   its head waits for the bank. The intake keeps the slot offset of each read
@@ -89,16 +91,41 @@ and the read then leaves the bank for two cycles. A write head yields at most
 once and otherwise loses only to the read, so it is granted by its 6th cycle
 at the head. A DMA head shares the round robin with the four cores, which win
 at most once each before it, and loses to the quantizer's read and write in
-the cycles between. In the worst case the quantizer takes four cycles of
-every five (three reads, then a write head that has already yielded, then a
-free cycle in which the next write head yields), and the DMA head is granted
-by cycle ``5 (NUM_CORES + 1)`` (25) at the head, counted from 0. The bound
-is five cycles per grant for any number of cores. The write order never holds back the
-DMA or the quantizer's writes, so these bounds hold for any requests of the
-other clients. ``make formal-gbuf_xbar_wait`` proves both bounds on a
-crossbar cut to 2 banks of 2 words with the four cores kept, and its cover
-task reaches both, so neither is loose. The buffer's checker asserts them at
-full size in every simulation.
+the cycles between. The k-th grant to the DMA and the cores on a bank comes
+by cycle 5k, so the DMA head is granted by cycle ``5 (NUM_CORES + 1)`` (25)
+at the head, counted from 0, for any number of cores. The worst case is
+reached as follows, with the DMA head and four core heads on the bank from
+cycle 0 and the DMA last in the round robin:
+
+=========== ==========================================================
+cycles      bank goes to
+=========== ==========================================================
+0           a quantizer read
+1           a quantizer write head that yielded before cycle 0
+2 to 4      quantizer reads
+5           the round robin (core 0)
+6           a new quantizer write head, which does not yield
+7 to 9      quantizer reads
+10 to 24    cycles 5 to 9 three more times (cores 1 to 3)
+25          the round robin (DMA)
+=========== ==========================================================
+
+The reads in cycles 2 to 4 are allowed because in cycle 1 the heads lost to
+the write, not to the read, so the read's ready is first low in cycle 4. The
+write heads of cycles 6, 11, 16 and 21 do not yield, because the cycle before
+each of them went to a core, so no head lost to the quantizer in it. Cycles 0 to 4 go to the quantizer in a row, so its share is
+bounded only in total, not as four cycles of every five.
+
+The write order never holds back the DMA or the quantizer's writes, so these
+bounds hold for any requests of the other clients. ``make
+formal-gbuf_xbar_wait`` proves both bounds on a crossbar cut to 2 banks of 2
+words with the four cores kept, together with the round-robin grant of every
+yielded cycle. Its cover run (``make formal-gbuf_xbar_cover``) reaches both
+bounds, so neither is loose, and a yield to the DMA past a core read that
+waits on the bank. The cover trace for cycle 25 is the solver's own and need
+not be the one above. ``make test-gbuf`` plays this case at full size and
+checks the owner of the bank in every cycle. The buffer's checker asserts the
+bounds and the round robin in every simulation.
 
 Requests that meet on one word follow these rules:
 
@@ -107,7 +134,11 @@ Requests that meet on one word follow these rules:
   read data returns, may or may not be seen.
 * A core read waits at the head of its queue while an older write of its word
   is still queued. It counts the writes queued ahead of it when it is
-  accepted, so later writes never hold it back.
+  accepted, so later writes never hold it back. A waiting read does not
+  request its bank. It is never granted, never counts as a head that lost to
+  the quantizer (for the read's ready or for a write's yield), and never
+  takes a yield or a round-robin turn, so the write it waits for, the DMA's
+  or the quantizer's, is never held back by it.
 * The quantizer's read cannot wait, so the youngest queued write of its word
   is forwarded to its read data instead of the bank word.
 * Writes of one word by the DMA and by the quantizer may land in either order
@@ -498,17 +529,39 @@ it in the cycle after the queue head is granted.
 We count from the cycle the drain rises (cycle 0), with the DMA's queue head
 already waiting for its bank. The head is granted by cycle
 ``5 (NUM_CORES + 1)`` (25) at the head (Global buffer): it needs one grant
-of the bank to each core and then its own, and the quantizer's read and
-write take at most four of every five cycles around them. The beat is
-accepted in cycle 26, and one more cycle covers the landing capture
-register, so the drop follows the count of that beat.
+of the bank to each core and then its own, and the k-th of these grants
+comes by cycle 5k. The beat is accepted in cycle 26 and is held in the
+landing capture register in cycle 27, when it is added to the slot's landed
+count. The drop pushes its staging decrement in cycle 27 too, and the
+decrement FIFO has no bypass, so the buffer takes the decrement and the
+landed count is cleared in cycle 28 at the earliest, after the count of the
+beat. If a clear and a captured beat of the slot ever fell in one cycle, the
+clear would win for the count and for the V bounds, and the old beat would
+be dropped with the rest of the tile.
 
 The bound on the queue head is proved in ``make formal-gbuf_xbar_wait`` and
 asserted in the global buffer's checker. The DMA landing queue's rule is the
 DMA's own, and a change to it must keep this bound. The quantizer's checker
 asserts that no beat lands on a staging slot between its decrement and the
-next work item on it, and the late-beat abort stream of ``make test-kvq``
-lands the beat in cycle 26 of the drain, the last cycle allowed.
+next work item on it.
+
+Simulation and the proof cover different parts of this timing:
+
+* The late-beat abort stream of ``make test-kvq`` runs the quantizer without
+  the global buffer and drives its landing snoop directly, so it lands the
+  beat in cycle 26 of the drain. The capture in cycle 27, the drop in cycle
+  27 and the clear from cycle 28 on are therefore run in simulation, at read
+  latencies 4, 5 and 6.
+* A DMA head that waits until cycle 25 is reached in the proof's cover run
+  and in a directed case of ``make test-gbuf``, which plays the worst case of
+  Global buffer on the quantizer's ports and sees a held beat accepted in
+  cycle 26. The real quantizer does not reach it. Its address-order reads,
+  which the buffer-level streams of ``make test-kvq`` run, come back to a
+  bank at most once every 16 cycles, and under that limit the DMA head is
+  granted by cycle 10 (an exhaustive search of one bank recorded in the
+  Design review, G5, which no make target reruns). The late-beat stream does
+  not run with the buffer, so no single run takes the beat from the buffer's
+  arbitration to the drop.
 
 Core
 ----
