@@ -90,7 +90,7 @@ open checks are listed under Known issues.
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse, crossbar write head waits) | proved at small sizes | 18 of 18 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
-| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.4% of branches, every cover point hit | `make coverage` |
+| code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.2% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
 | `cit_fmcu_dpu` cells, multipliers sized to their operands | reported | 69,682 before the V middles, 92,569 with `cit_fmcu_mid` and the shared FP32 product rounding, +594.1 ps setup at WC | `make synth-part UNIT=cit_fmcu_dpu` |
 | `cit_gbuf` (banks, crossbar with request queues and the quantizer's share, registered alloc ready and decrement inputs, 30 KV slots) after synthesis | no negative slack at 2,500 ps | +1,101.2 ps setup at WC, from the alloc class port into the allocation ready and the grant register, +7.5 ps hold at BC on the RAM address pins before clock-tree synthesis, 114,327 cells, 64 macros. Before the decrement register: +1,119.9 ps on a decrement input, +7.5 ps hold at BC (+67.0 ps at WC), 115,353 cells | `make synth-part UNIT=cit_gbuf` |
@@ -104,7 +104,7 @@ open checks are listed under Known issues.
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 1,782,222 cells and 205 macros (2,533,778 and 188 before the RFU and Post buffers moved to macros); minimal build +25.4 / +2.4 ps, 1,620,443 cells and 204 macros | `make synth UNIT=cit_core`, `SYN_BUILD=minimal` |
 | `cit_top` linked, four core models, both builds | no negative slack at 2,500 ps | default build +156.6 ps setup at WC (the zero threshold register of `cit_cmd` into the four cores), -2.0 ps hold at BC on the data pins of a `cit_kvq` RAM before clock-tree synthesis, 8,519,085 cells and 901 macros (11,482,228 and 833 before the RFU and Post buffers moved to macros). Minimal build +296.7 ps setup at WC (the performance counter adds of `cit_cmd`), -2.0 ps hold at BC on the same RAM, 7,761,989 cells and 897 macros (10,693,425 before). `cit_kvq` is linked from its netlist of cb8f939, whose drain age constant is shorter than in this RTL | `make synth UNIT=cit_top`, `SYN_BUILD=minimal`, with `SYN_IMPORT` (Implementation, Whole block) |
 | layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_post_recip` (+671.5 / +5.9 ps), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_gbuf_bank` with its macros placed by script: every net routed, 0 DRC, +1,306.1 ps setup at WC, -1.7 ps hold at BC (missed after three attempts). `cit_dma` passed global route (+449.2 / +40.7 ps), and its detailed route was stopped twice for memory (third attempt, missed). The minimal `cit_rfu_rfe` was still running at the time of writing. `cit_cmd`, `cit_sas` and `cit_stmu` are laid out by their parts, and none of those runs was made. 19 of the 28 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | not known. The platform's model of the reset flop `DFFASRHQNx1` races in Verilator (two flops of a chain move on one clock edge; Icarus simulates it right), so the earlier results with `cit_dma` (pass) and `cit_cmd` (fail) do not count. With a plain model of that flop the netlist of `cit_cmd_ring` matches its RTL in a side-by-side simulation. `gate-test` now compiles a clocked model of the cell (`dv/gate/cit_gate_dffasr.v`), and its runs with `cit_dma` and `cit_cmd` had not got a build slot in time | `make gate-test UNIT=cit_dma`, `UNIT=cit_cmd` |
+| gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | `cit_cmd` (71,467 cells): pass, 12,264 cycles, with a clocked model of the reset flop `DFFASRHQNx1` (`dv/gate/cit_gate_dffasr.v`). The platform's model of that flop races in Verilator (two flops of a chain move on one clock edge; Icarus simulates it right), so the earlier results with `cit_dma` (pass) and `cit_cmd` (fail) do not count, and `cit_dma` was not run again with the clocked model | `make gate-test UNIT=cit_cmd` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
@@ -195,17 +195,13 @@ with its reason.
   not run, for time. `cit_rfu_rowsum` and `cit_post_scale` (45,207 and
   59,663 cells, past 40,000) are covered only by the FP32 adder, multiplier
   and reciprocal inside them.
-- `make gate-test UNIT=cit_cmd` fails: in test registers the ring halts on
-  its first descriptor, and in smoke no data moves. The netlist is right.
-  The ASAP7 model of the reset flop `DFFASRHQNx1_ASAP7_75t_R` races in
-  Verilator, so data crosses two of these flops on one clock edge, and the
-  valid bits of the descriptor pipeline in `cit_cmd_ring` run ahead of their
-  entries. Simulated with its cells' Liberty functions, the netlist of
-  `cit_cmd_ring` matches its RTL (Implementation, Gate level). Every unit's
-  reset flops map to this cell, so the earlier pass with `cit_dma` does not
-  count either. `make gate-test` now compiles a clocked model of the cell
-  (`dv/gate/cit_gate_dffasr.v`), and its runs with `cit_dma` and `cit_cmd`
-  did not get a build slot in time, so no gate-level smoke result stands.
+- The gate-level smoke test passes with `cit_cmd` only. The ASAP7 model of
+  the reset flop `DFFASRHQNx1_ASAP7_75t_R` races in Verilator, so data crosses
+  two of these flops on one clock edge (Implementation, Gate level). `make
+  gate-test` now compiles a clocked model of that cell
+  (`dv/gate/cit_gate_dffasr.v`), and with it `cit_cmd` passes. The earlier
+  pass with `cit_dma` used the platform's model and does not count, and
+  `cit_dma` was not run again, for time.
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
@@ -224,16 +220,12 @@ with its reason.
   with abc pdr in 1,000 seconds. Every property of the DMA, FIFO and
   slot-allocator proofs also runs as a concurrent assertion in the bound
   checkers at the full sizes.
-- CI time on an idle machine is estimated, not yet measured, at about half
-  an hour. The last landed CI run took 1,960 s, and the failed run after it
-  2,404 s. The top-level mutant rows that a unit test catches now run that
-  test, the remaining top-level rows no longer recompile the Verilator
-  runtime, the longest tests and rows start first, abort_quantizing is split
-  in two and abort_landing sweeps a shorter job. The rehearsal of `.ci/run`
-  on a clean clone, on the machine shared with layout and synthesis runs,
-  passed every step in 3,298 s with 12,671 processor seconds (16,801 before
-  the changes), which is 1,760 to 1,820 s on 8 idle cores at the 87% to
-  90% use of the earlier runs (Verification, CI step times).
+- The rehearsal of `.ci/run` on a clean clone of this release, on a machine
+  shared with a gate-level build, ran every step in 1,440 s and stopped at
+  the last one, `make coverage`, because a line of its exclusion list in
+  `cit_gbuf_slots.sv` had moved. With the line re-pointed, the coverage
+  summary of that run passes (99.1% of lines, 98.2% of branches, every cover
+  point hit). The whole of `.ci/run` was not run again after that fix.
 - The quantizer drops a draining tag's queued items 27 cycles after the
   drain rises (`DROP_DELAY`, 13 before the quantizer's share of the buffer
   banks). The bound follows from the DMA's landing queue, which lands at most
