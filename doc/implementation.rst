@@ -128,7 +128,8 @@ RAM mapping
 ``cit_ram_sp`` and ``cit_ram_1r1w`` keep a behavioural array for simulation,
 lint and elaboration. Under ``CIT_FAKERAM`` an array of more than 4,096 bits is
 tiled onto macros by depth and width. An array of 4,096 bits or less stays as
-flops in every build.
+flops in every build, unless its instance lowers the limit (``FLOP_MAX_BITS``
+of ``cit_ram_1r1w``), which only the INT8 inverse table of Post does (Area).
 
 * Single-port arrays use ``fakeram7_64x256`` up to 64 words and
   ``fakeram7_256x256`` above that.
@@ -170,6 +171,10 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_sas_kvbuf``
      - 4 ``fakeregfile_128x64``
+   * - 128 x 64
+     - 1r1w
+     - ``cit_rfu_scores``, ``cit_post``
+     - 1 ``fakeregfile_128x64``
    * - 64 x 512
      - 1r1w
      - ``cit_rfu_rescale``
@@ -190,13 +195,17 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_sas_qbuf``
      - 4 ``fakeregfile_64x64``
+   * - 64 x 32, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_post_scale``
+     - 1 ``fakeregfile_64x64``
    * - 32 x 256
      - 1r1w
      - ``cit_sas_kvbuf``
      - 4 ``fakeregfile_64x64``
-   * - 16 x 256, 128 x 32, 128 x 16, 8 x 512
+   * - 16 x 256, 128 x 16
      - 1r1w
-     - ``cit_sas_kvbuf``, ``cit_post``, ``cit_rfu_scores``
+     - ``cit_sas_kvbuf``, ``cit_kvq_turn``
      - flops
 
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
@@ -204,6 +213,10 @@ runs 4,000 cycles of random reads and writes through the netlist and the
 behavioural wrapper in Icarus, with behavioural models of the macros
 (``syn/fakeram_models.v``). Every shape in the table passes. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
+The shape list of ``make ram-check`` does not yet hold 128 x 64 or the 64 x 32
+instance with its lowered limit. Both were run through the target's Yosys,
+Icarus and model steps by hand, the second with ``-G FLOP_MAX_BITS=0`` added,
+and pass (3,956 and 3,944 compares).
 
 Synthesis results
 -----------------
@@ -256,10 +269,15 @@ produced the row.
      - ``elem_addr_q`` to ``agen_rd_burst_valid``
      - ``make synth UNIT=cit_dma_agen``
    * - ``cit_kvq_lane``
-     - 48,829
-     - +908.6
-     - ``in_data`` to ``g_lane[2].u_mul.part_low_s1``
+     - 114,386
+     - +981.5
+     - ``sub_side_q`` to ``g_lane[8].u_mul.part_high_s1``
      - ``make synth UNIT=cit_kvq_lane``
+   * - ``cit_kvq_rotate``
+     - 54,865
+     - +472.8
+     - ``in_entry`` to ``fill_exponent_q``
+     - ``make synth UNIT=cit_kvq_rotate``
    * - ``cit_stmu_agen``
      - 9,306
      - +1,085.9
@@ -288,6 +306,12 @@ bits registered ahead of the performance counter. Before that register the
 unit missed by 11.3 ps on the path from ``core_cmd_mac_active`` into the
 counter's 64-bit add. At +202.1 ps the performance counters keep less than a
 third of the period, so the unit must be checked again after placement.
+
+The two quantizer rows are for the timing fix of ``cit_kvq`` (Whole block,
+Runs). The lane has its V middle subtractors and their operand register
+(48,829 cells and +908.6 ps before the subtractors). The worst path of the
+rotation starts at its input port, which the budget puts 500 ps into the
+cycle. Inside ``cit_kvq`` it starts at the read unit's mask register.
 
 The scale and dequantization multipliers of ``cit_fmcu_dpu`` are sized to
 their operands (8 by 8 significand bits for the BF16 scale product, 20 by 16
@@ -370,9 +394,11 @@ sign-off does:
   ``SYNTH_MEMORY_MAX_BITS``, meant to catch a RAM that should have been a
   macro. Every RAM here sits behind a wrapper, so what Yosys still infers is
   a FIFO or a small store kept as flops. ``syn/syn.mk`` raises the limit to
-  8,192 bits because the write queue of the quantizer's packer
+  16,384 bits because the write queue of the quantizer's packer
   (``u_quant.u_pack.u_write_fifo``, 16 x 274 bits) is above the flow's
-  default of 4,096. The limit changes no netlist.
+  default of 4,096 and the pending posts of the tile manager
+  (``cit_stmu_post``, 32 x 286 bits) are above 8,192. The limit changes no
+  netlist.
 * Each part netlist is timed alone against the port budget of the SDC, with
   its black boxes left open.
 * The part netlists are linked into one hierarchical netlist and timed in
@@ -449,24 +475,46 @@ The parts are independent make prerequisites, largest first, so
 ``$(BUILD)/syn/parts/<build>/<part>/``, where the build is ``common`` for a
 part that is the same in both builds, and leaves ``synth.log`` and
 ``timing.log`` there. A linked run writes ``link_timing.log`` and
-``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give the
-cells and macros of every part, the worst setup and hold slack at each
-corner, the worst path into and out of every part (``CROSSING`` lines), the
-worst path from each part to each other part at the same level (``BETWEEN``
-lines), the ten worst setup endpoints at WC with their full paths, the ten
-worst hold endpoints at BC, every failing setup endpoint at WC, and the wall
-time and peak memory of the OpenSTA run. A timing model leaves the cell and
-macro counts of its own linked run beside its Liberty files, and a run that
-reads the model adds them to its total. OpenSTA reads its script as it runs,
-so every run works on its own copy of ``syn/link.tcl``.
+``synth_summary.txt`` to ``$(BUILD)/syn/<unit>_<build>/``. Both logs give:
 
-Where a part output drives a part input on the same net, which OpenSTA
-times as a single wire arc, a search through the output pins of one part
-and then the input pins of the other found no path. The ``BETWEEN`` lines of
-the earlier runs therefore missed most pairs, such as ``cit_pquant`` into
-the P buffer of ``cit_sas``. The inputs that a part drives directly are now
-found by net and searched on their own, and parts joined through logic of
-their parent are still searched through both sets of pins.
+* the cells and macros of every part (``PART`` lines) and their total,
+* the worst setup and hold slack at each corner (``SUMMARY`` lines),
+* the ten worst setup endpoints at WC and hold endpoints at BC, one ``PATH``
+  line each with the slack, the logic levels, the startpoint and the
+  endpoint, then the worst path of each check in full,
+* every failing setup endpoint at WC,
+* the worst path into and out of every part (``CROSSING`` lines) and from
+  each part to each other part at the same level (``BETWEEN`` lines),
+* the wall time and peak memory of the OpenSTA run.
+
+A cell of a timing model counts as one logic level. A timing model leaves
+the cell and macro counts of its own linked run beside its Liberty files,
+and a run that reads the model adds them to its total. OpenSTA reads its
+script as it runs, so every run works on its own copy of ``syn/link.tcl``.
+
+The ``CROSSING`` and ``BETWEEN`` lines are read from the slacks of the leaf
+pins on the nets of each part boundary, which one timing update gives for
+every pin. Each line names the worst leaf pin on that boundary, its slack
+and the startpoint of its worst path. A pin slack is the worst over both
+corners, which is WC for setup and BC for hold on these netlists. An input
+is charged to the part that drives its net, or to the parent when logic of
+the parent drives it. The earlier runs searched for paths through every
+port of a part instead. Each search timed the netlist again, and the
+top-level run with ``cit_kvq`` linked was still in them when it was stopped
+at the last deadline. The summary, the worst paths and the timing model are
+now written before the boundaries.
+
+``SYN_LINK_OPEN`` leaves the named parts as black boxes, so that the rest can
+be linked before every part is synthesized. No path into or out of an open
+part is timed. Such a run works in ``$(BUILD)/syn/<unit>_<build>_open/``,
+runs again every time it is asked for, and writes no timing model, so a
+parent never reads a model with parts missing.
+
+A part netlist can also be taken from another run of this flow on the same
+RTL. ``SYN_IMPORT="<part>=<file>"`` names the file, either the ``netlist.v``
+of a part run or the ``1_2_yosys.v`` of a unit run without parts, and the
+part is then timed and linked like one synthesized here. The file is copied
+again whenever it is newer than the copy.
 
 The timing is taken before placement, and three things follow from that:
 
@@ -481,44 +529,104 @@ The timing is taken before placement, and three things follow from that:
   ``CORE_ID`` of ``cit_core``, which its logic does not use.
 
 The whole netlist does not fit in the memory of these machines. A linked
-core is 2.5 million cells and the block 10.3 million, and
-``make synth UNIT=cit_fmcu`` (825,608 cells) already peaked at 4.1 GB in
-OpenSTA, so the block would need about 50 GB against the 24 GB of the
+core is 1.8 million cells and the block 8.5 million, and
+``make synth UNIT=cit_fmcu`` (844,832 cells) already peaked at 4.1 GB in
+OpenSTA, so the block would need about 41 GB against the 24 GB of the
 machine. ``make synth UNIT=cit_top`` therefore links and times one core on
 its own (``make synth UNIT=cit_core``), writes a timing model of the core's
 ports at each corner with ``write_timing_model``, and times ``cit_top`` with
 four instances of that model. Paths inside a core are timed in the core run
 and paths between a core and the other units in the top run.
-``SYN_MODEL_PARTS=`` links the whole netlist instead.
+``SYN_MODEL_PARTS=`` links the whole netlist instead. A model is kept in
+``$(BUILD)/syn/models/<build>/<part>/``, where the build is ``common`` for a
+part that is the same in both builds, so the minimal build reuses the model
+of ``cit_fmcu``.
 
 Runs
 ~~~~
 
-The runs below read the RTL of this release (commit 1738f7e) in the default
-build, between 19:04 and 22:00 on 21 December, one Yosys run at a time with
-``SYN_CORES=3``. The load average stayed between 13 and 35 and the free
-memory of the machine between 0 and 12 GB, so Yosys got a third to a half of
-a core, and its times below are wall clock under that load. Memory is the
-peak resident size of Yosys.
+The build folders of the earlier runs were not kept, so every part was
+synthesized again, on the RTL of commit e541185 in both builds, between
+01:15 and 02:50 on 22 December. Each run had ``SYN_CORES=2``, and at most
+two of them ran at a time on a machine shared with layout and other
+synthesis runs, at a load average between 11 and 20. The times below are
+wall clock under that load, and the memory is the peak resident size of
+Yosys.
 
-``cit_sas`` was taken from its timing fix, commit 06904f9, which was still
-the head of that work at 21:16. Its V and K buffer writes are registered one
-cycle ahead of the arrays. The same
-commit rounds the FMCU term and the V middle products through one FP32
-package function, and that change is not in the ``cit_fmcu_dpu`` timed here,
-which is the one of this release. ``cit_sas`` of this release was timed on
-its own as well.
+Four netlists were imported (``SYN_IMPORT``) from other runs of the same
+flow, and each was timed again here as a part:
 
-Six netlists were taken from the earlier runs, because no file that they
-read has changed since and none of them uses the package values that did
-change (the 30 KV slots of 432 words, the FMCU latency of 14 and the FMCU
-and P-row structs): ``cit_fp32_mul``, ``cit_recip``, ``cit_rfu_rfe`` and
-``cit_post`` from the runs on the RTL before the rotation, ``cit_rfu`` from
-its run after the fix of its start decision, and ``cit_pquant`` from its run
-on this release's RTL before the final merge. Each was timed again here
-under the current SDC. ``cit_fmcu_dpu`` was synthesized again because its V
-middle unit changed. ``cit_dma`` was synthesized again because its address
-generator reads the slot base, which the 432-word KV slot moves.
+.. list-table:: Imported part netlists
+   :header-rows: 1
+
+   * - Part
+     - RTL
+     - Run
+   * - ``cit_dma``
+     - e541185
+     - the synthesis step of ``make pnr UNIT=cit_dma``
+   * - ``cit_cmd``, default build
+     - e541185
+     - the synthesis step of ``make gate-netlist UNIT=cit_cmd``
+   * - ``cit_post``, default build
+     - e541185
+     - ``make synth-part UNIT=cit_post`` in another build folder
+   * - ``cit_kvq``
+     - cb8f939 of branch ``wt-kvqt``, the timing fix of the quantizer on
+       e541185, with the same ports
+     - ``make synth-part UNIT=cit_kvq``
+
+The two flat runs read the same sources, configuration and parameters as a
+part run of a unit without parts. Every other netlist was synthesized here
+from e541185 (branch ``wt-synth``, whose later commits change only the flow
+scripts and documents).
+
+The links were then made again on the RTL of e8e9dc9, which changes
+``cit_gbuf`` (registered decrement inputs, the quantizer's bank share),
+``cit_stmu`` (two KV slots kept out of residency, 32 pending posts),
+``cit_rfu`` and ``cit_post`` (buffers on register-file macros) and
+``cit_kvq`` (the timing fix). Each part netlist of those links came from the
+run below. Before a netlist was imported, the sources of its unit were
+compared with e8e9dc9 (``git diff``). These runs were made between 03:25 and
+03:57 on 22 December, at most two ``make -j2`` runs at a time, at a load
+average between 35 and 43.
+
+.. list-table:: Part netlists of the final links
+   :header-rows: 1
+
+   * - Part
+     - RTL
+     - Run
+   * - ``cit_fmcu_dpu``, ``cit_fmcu``, ``cit_rfu_rfe``, ``cit_fp32_mul``,
+       ``cit_recip``, ``cit_pquant``, ``cit_sas``, ``cit_dma``, ``cit_cmd``,
+       and the own logic of ``cit_core`` and ``cit_top``
+     - e541185, whose sources of these units are those of e8e9dc9
+     - the part runs above, both builds, with their part timing
+   * - ``cit_gbuf``
+     - 3507a58, the same ``cit_gbuf`` sources as e8e9dc9
+     - ``make synth-part UNIT=cit_gbuf`` in another build folder, imported
+   * - ``cit_kvq``
+     - cb8f939
+     - ``make synth-part UNIT=cit_kvq``, imported
+   * - ``cit_rfu`` and ``cit_post``, default build
+     - 54efffe, the same sources as e8e9dc9
+     - ``make synth-part`` in another build folder, imported
+   * - ``cit_stmu``, both builds, and ``cit_rfu`` and ``cit_post``, minimal
+       build
+     - e8e9dc9
+     - ``make synth-part`` here
+
+Two source differences remain, and neither was synthesized again for want of
+time:
+
+* ``cit_kvq`` of cb8f939 differs from e8e9dc9 only in the constant
+  ``DROP_DELAY`` of ``cit_kvq_work``, the cycles a draining tag waits for its
+  last landing (13 before, 27 now). The drain age counter of each job tag
+  therefore has 5 bits in the RTL and 4 in the netlist, a few flops and
+  compare gates per tag, on paths far from the worst ones.
+* ``cit_ram_1r1w`` now takes its flop limit as a parameter with the old
+  value as its default. Only the inverse table of ``cit_post`` sets it, so
+  the netlists of the other parts are unchanged by it.
 
 .. list-table:: Parts of the default build, each timed alone
    :header-rows: 1
@@ -531,172 +639,323 @@ generator reads the slot base, which the 432-word KV slot moves.
      - Hold BC (ps)
      - Yosys time, memory
    * - ``cit_fmcu_dpu``, with ``cit_fmcu_mid``
-     - 90,166
-     - +557.4
+     - 92,569
+     - +594.1
      - +35.3
-     - +1,309.0
+     - +1,325.3
      - +30.8
-     - 38 min 53 s, 0.6 GB
+     - 8 min 29 s, 0.6 GB
    * - ``cit_fmcu``, own logic
      - 104,288
      - +1,671.7
      - +46.9
      - +1,838.8
      - +47.6
-     - 7 min 54 s, 0.4 GB
+     - 2 min 43 s, 0.4 GB
    * - ``cit_rfu_rfe``
      - 14,662
      - +908.0
      - +47.3
      - +1,575.4
      - +47.6
-     - earlier run
+     - 47 s, 0.2 GB
    * - ``cit_rfu``, own logic
-     - 493,697 and 24 macros
-     - +684.9
+     - 113,957 and 32 macros
+     - +629.9
      - +70.3
-     - +1,437.1
+     - +1,411.7
      - +19.1
-     - earlier run
+     - 4 min 28 s, 0.5 GB, imported
    * - ``cit_fp32_mul``
      - 4,845
      - +856.5
      - +103.1
      - +1,443.8
      - +50.9
-     - earlier run
+     - 21 s, 0.2 GB
    * - ``cit_recip``
      - 24,942
      - +1,181.9
      - +90.8
      - +1,788.6
      - +48.8
-     - earlier run
+     - 1 min 48 s, 0.2 GB
    * - ``cit_post``, own logic
-     - 464,629 and 8 macros
-     - +950.0
+     - 92,813 and 17 macros
+     - +1,039.7
      - +15.1
-     - +1,407.4
-     - +7.2
-     - earlier run
+     - +1,407.3
+     - -2.0
+     - 2 min 34 s, 0.4 GB, imported
    * - ``cit_pquant``, own logic
      - 30,290 and 8 macros
      - +1,242.5
      - +40.1
      - +1,870.5
      - +2.4
-     - earlier run
-   * - ``cit_sas`` at 06904f9
+     - 1 min 20 s, 0.3 GB
+   * - ``cit_sas``
      - 129,196 and 148 macros
      - +25.4
      - +52.3
      - +1,353.3
      - +16.6
-     - 7 min 22 s, 0.5 GB
-   * - ``cit_sas`` of this release
-     - 128,185 and 148 macros
-     - -58.2
-     - +52.3
-     - +1,376.3
-     - +25.1
-     - earlier run
+     - 1 min 35 s, 0.5 GB
    * - ``cit_core``, own logic
      - 35
      - +2,312.9
      - +107.3
      - +2,415.3
      - +50.1
-     - 4 s, 0.2 GB
+     - 2 s, 0.2 GB
    * - ``cit_gbuf``
-     - 115,353 and 64 macros
-     - +1,119.9
-     - +67.0
-     - +1,583.4
+     - 114,327 and 64 macros
+     - +1,101.2
+     - +59.6
+     - +1,573.3
      - +7.5
-     - 7 min 30 s, 0.5 GB
+     - 1 min 46 s, 0.5 GB, imported
    * - ``cit_dma``
-     - 31,063
-     - +1,100.5
-     - +72.8
-     - +1,308.7
+     - 31,091
+     - +1,001.1
+     - +73.1
+     - +1,261.7
      - +36.7
-     - 5 min 39 s, 0.2 GB
+     - imported
    * - ``cit_cmd``
      - 71,467
      - +117.7
      - +35.3
      - +1,096.7
      - +36.2
-     - 13 min 29 s, 0.8 GB
+     - 7 min 35 s, 0.8 GB, imported
+   * - ``cit_stmu``
+     - 193,085
+     - +721.7
+     - +57.8
+     - +1,137.1
+     - +34.2
+     - 10 min 7 s, 0.7 GB
    * - ``cit_kvq``
      - 756,705 and 17 macros
      - -830.4
      - +47.7
-     - +879.4
+     - +1,413.0
      - -2.0
      - 57 min 46 s, 2.6 GB
+   * - ``cit_kvq``, timing fix (cb8f939)
+     - 753,792 and 17 macros
+     - +901.3
+     - +47.7
+     - +1,413.0
+     - -2.0
+     - 30 min 24 s, 2.7 GB, imported
    * - ``cit_top``, own logic
      - 15
      - +2,370.8
      - +67.2
      - +2,443.3
      - +30.8
-     - 8 s, 0.2 GB
+     - 1 s, 0.2 GB
 
-``make synth-part UNIT=<part>`` gives each row. A part timed alone sees
-every input 500 ps after the clock edge, so its figures are the port
-budget's and not the block's. ``cit_kvq`` fails on its own (below), and so
-does ``cit_sas`` of this release, by 58.2 ps at 1,000 endpoints or more on
-the V-scale stores, as before. At 06904f9 it meets timing by 25.4 ps. Its
-worst path now runs from the P buffer read row group
-``u_issue.issue_pbuf_rd_row_group[0]`` through a single INVx1 that drives 57
-pins (280 fF, 1,810 ps) into the next-operation register
+.. list-table:: Parts of the minimal build, each timed alone
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Yosys time, memory
+   * - ``cit_rfu_rfe``
+     - 14,455
+     - +929.3
+     - +47.3
+     - +1,749.0
+     - +47.6
+     - 1 min 2 s, 0.2 GB
+   * - ``cit_rfu``, own logic
+     - 113,957 and 32 macros
+     - +629.9
+     - +70.3
+     - +1,411.7
+     - +19.1
+     - 8 min 15 s, 0.5 GB
+   * - ``cit_post``, own logic
+     - 46,686 and 16 macros
+     - +1,267.7
+     - +15.1
+     - +1,389.7
+     - +7.2
+     - 3 min 14 s, 0.2 GB
+   * - ``cit_core``, own logic
+     - 35
+     - +2,312.9
+     - +107.3
+     - +2,415.3
+     - +50.1
+     - 2 s, 0.2 GB
+   * - ``cit_cmd``
+     - 60,917
+     - +126.5
+     - +35.3
+     - +1,104.1
+     - +36.2
+     - 5 min 18 s, 0.7 GB
+   * - ``cit_stmu``
+     - 93,655
+     - +761.9
+     - +57.0
+     - +1,190.1
+     - +34.9
+     - 5 min 53 s, 0.4 GB
+   * - ``cit_top``, own logic
+     - 15
+     - +2,370.8
+     - +67.2
+     - +2,443.3
+     - +30.8
+     - 4 s, 0.2 GB
+
+``make synth-part UNIT=<part>`` gives each row, with ``SYN_BUILD=minimal``
+for the second table, and the parts that are the same in both builds appear
+in the first table only. The rows of ``cit_gbuf``, ``cit_stmu``, ``cit_rfu``
+and ``cit_post`` are for the RTL of e8e9dc9 and the others for e541185, with
+the same sources (Part netlists of the final links). The figures of
+``cit_rfu`` and ``cit_post`` before their buffers moved to macros are given
+in Area. A part timed alone sees every input 500 ps after
+the clock edge, so its figures are the port budget's and not the block's.
+The first ``cit_kvq`` row is for the RTL of e541185 and the second for the
+timing fix that the linked runs read. No other part misses 2,500 ps. The
+hold figure of ``cit_kvq`` is on RAM data pins before clock-tree synthesis
+(below).
+
+``cit_sas`` keeps +25.4 ps alone. Its worst path runs from the P buffer read
+row group ``u_issue.issue_pbuf_rd_row_group[0]`` through a single INVx1 that
+drives 57 pins (280 fF, 1,810 ps) into the next-operation register
 ``u_issue.next_op_q[106]``, three cells in all. Placement will buffer that
 net, but the path keeps only 1% of the period and must be checked again
 after placement.
 
-``cit_cmd`` keeps +117.7 ps alone, less than the +202.1 ps of the earlier
-RTL. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds into the
-performance counter ``u_regs.perf_count_q[255]`` through 31 cells. In the
-linked block that port is a flop of ``cit_dma``, which arrives well before
-the 500 ps of the budget (below).
+``cit_cmd`` keeps +117.7 ps alone in the default build and +126.5 ps in the
+minimal one. Its worst path starts at the ``dma_cmd_wr_beat`` port and adds
+into the performance counter ``u_regs.perf_count_q[255]`` through 30 cells.
+In the linked block that port is a flop of ``cit_dma``, which arrives well
+before the 500 ps of the budget (below).
 
-``cit_kvq`` was synthesized whole for the first time, with its multipliers
-and reciprocal as parts as the flow defines them (``make synth-part
-UNIT=cit_kvq``). The first run stopped after 20 minutes at the flow's check
-of inferred memories, on the packer's write queue (see the list above). The
-second run, with the raised limit, took 57 minutes 46 seconds at 2.6 GB, so
-the unit fits one Yosys run and was not split. It has 756,705 cells and 17
-macros and fails on its own:
+``cit_fmcu_dpu`` has 2,403 cells more than in the earlier runs (90,166),
+because commit 06904f9 rounds the FMCU term and the V middle products
+through one FP32 package function. Its worst path is inside the DPU, from
+``wide_s1`` into ``part_s2``, at +594.1 ps. The own logic of ``cit_rfu`` is
+the same size in both builds, because ``HAS_SKIP`` acts in its exponent
+units.
 
-* Setup at WC misses by up to 830.4 ps at 73 endpoints. The worst path
-  starts at the read unit's mask entry ``u_read.mask_push_entry[30]`` and
-  ends at the rotation's side register ``u_rotate.side_q[4]`` through 73
-  cells. The rotation's ``fill_exponent_q`` (14 endpoints),
-  ``leave_exponent_q`` (8) and ``side_q`` (8) miss by up to 830.4 ps, and
-  the first stage of the lane subtractors
-  ``u_quant.u_lane.g_sub[*].u_sub.magnitude_s1`` (43 endpoints) by up to
-  78.2 ps.
-* Hold at BC misses by 2.0 ps at the data pins of the match unit's data
-  queue RAM (``u_match.u_data_queue.u_ram``), the same kind of arc as in
-  ``cit_rfu`` and left to hold repair after clock-tree synthesis.
+``cit_stmu`` keeps +721.7 ps in the default build, from the job port
+``cmd_stmu_job`` through 33 cells into the drain operation register
+``drain_op``. The next paths run from the read pointer of the pending queue
+(``u_post.u_pending_fifo.read_ptr``) and from the drain input
+``cmd_unit_drain`` to the slot operation output ``stmu_gbuf_slot_op``
+without a register (+724.5 ps and +751.8 ps alone). The unit grows from
+148,978 to 193,085 cells with the 32-entry pending queue and the KV reserve
+of residency. In the minimal build the windowed traversal and residency are
+absent, and the unit grows by 29,038 cells to 93,655. Its worst path there
+runs from the job valid port ``cmd_stmu_job_valid`` through 30 cells into
+``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps.
 
-The RTL is not changed here.
+``cit_kvq`` was first synthesized whole on the RTL of this release, with its
+multipliers and reciprocal as parts as the flow defines them (``make
+synth-part UNIT=cit_kvq``). The first run stopped after 20 minutes at the
+flow's check of inferred memories, on the packer's write queue (see the list
+above). The second run, with the raised limit, took 57 minutes 46 seconds at
+2.6 GB, so the unit fits one Yosys run and was not split. It had 756,705
+cells and 17 macros and missed setup at WC by up to 830.4 ps at 73
+endpoints:
+
+* The worst path started at the read unit's mask entry
+  ``u_read.mask_push_entry[30]`` and ended at the rotation's side register
+  ``u_rotate.side_q[4]`` through 73 cells. The exponent maximum of a row's
+  last beat was a chain of 15 compares over its lanes, merged with the
+  half-row maxima in the same cycle. The rotation's ``fill_exponent_q`` (14
+  endpoints), ``leave_exponent_q`` (8) and ``side_q`` (8) missed by up to
+  830.4 ps.
+* The first stage of the lane subtractors
+  ``u_quant.u_lane.g_sub[*].u_sub.magnitude_s1`` (43 endpoints) missed by up
+  to 78.2 ps. The middle operand came from its RAM in the same cycle.
+
+We changed two things, and neither changes a latency or a result bit:
+
+* The beat's exponent maximum is a balanced tree of four compare levels, and
+  the two half-row maxima are merged beside it, so the last beat of a row
+  passes five compares before the side and read-out registers. The read-out
+  register keeps the resolved exponent of each half row. The rotation still
+  takes 23 cycles.
+* The lane registers its operands (elements, middles, inverse scales and
+  word fields) ahead of the subtractors, and the round and clamp share one
+  stage, so the lane still takes 7 cycles from the pick register.
+
+The row above is the run on that RTL, 30 minutes 24 seconds of Yosys on a
+machine shared with other runs. It keeps +901.3 ps of setup at WC, and no
+endpoint of the rotation or the lanes is among its ten worst:
+
+* The ten worst setup endpoints at WC are the V bounds of the landing snoop
+  (``u_work.u_land.lane_bound_q``, +901.3 ps to +901.8 ps), from the landing
+  slot register ``u_work.u_land.land_slot_q[0]`` through its buffer tree.
+* Hold at BC still misses by 2.0 ps at the data pins of the match unit's
+  data queue RAM (``u_match.u_data_queue.u_ram``), the same kind of arc as in
+  ``cit_rfu``, left to hold repair after clock-tree synthesis.
+
+The rotation of Q and K and the V middles added about 70% to the logic of the
+quantizer. ``make synth-part UNIT=cit_kvq`` on commit 6380299, the parent of
+the merge that brought them in (021f51d), gives the quantizer before them.
+The flow of that commit neither raised the limit on inferred memories nor
+split the multipliers and reciprocal off ``cit_kvq``, so the run read the
+``syn/`` files of commit e541185 instead, with both, and the two figures
+count the same logic.
+
+.. list-table:: ``cit_kvq`` alone, before and after the rotation and V middles
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Yosys time, memory
+   * - 6380299, before
+     - 442,667
+     - 13
+     - +1,044.7
+     - -2.0
+     - 16 min 14 s, 1.6 GB
+   * - e541185, after
+     - 756,705
+     - 17
+     - -830.4
+     - -2.0
+     - 57 min 46 s, 2.6 GB
+
+The rotation and the V middles add 314,038 cells (71%) and four macros.
+Before them the worst setup path ran inside the match unit's data queue,
+from ``u_match.u_data_queue.pop_data[267]`` through 21 cells into its
+occupancy count ``stored_q``, and the hold figure is the same RAM data pin
+arc as after them.
 
 Linked runs
 ~~~~~~~~~~~
 
-The block is about 10.3 million cells, and linking even one FMCU
-(825,608 cells) took 4.1 GB in OpenSTA. Scaled by cells the whole block would
-need about 50 GB, against 24 GB in the machine and between 0 and 12 GB free
-during these runs. ``make synth UNIT=cit_top`` therefore times the block
-with timing models, as described above: ``cit_fmcu``, ``cit_rfu`` and
-``cit_post`` are linked on their own and join ``cit_core`` as models, and
-the linked core joins ``cit_top`` as a model, four times. Paths inside a
-modelled part are timed in its own linked run only. The cell counts of the
-table include the cells inside the models.
+The block is about 8.5 million cells, and linking one FMCU (844,832 cells)
+took 4.1 GB in OpenSTA. Scaled by cells the whole block would need about
+41 GB, against 24 GB in the machine. ``make synth UNIT=cit_top`` therefore
+times the block with timing models, as described above: ``cit_fmcu``,
+``cit_rfu`` and ``cit_post`` are linked on their own and join ``cit_core``
+as models, and the linked core joins ``cit_top`` as a model, four times.
+Paths inside a modelled part are timed in its own linked run only. The cell
+counts include the cells inside the models. The times include writing the
+models, which took most of the ``cit_fmcu``, ``cit_rfu`` and ``cit_post``
+runs.
 
-.. list-table:: Linked runs, default build
+.. list-table:: Linked runs
    :header-rows: 1
 
    * - Run
@@ -706,121 +965,389 @@ table include the cells inside the models.
      - Setup BC (ps)
      - Hold BC (ps)
      - OpenSTA time, memory
-   * - ``make synth UNIT=cit_fmcu``, eight DPUs
-     - 825,608
-     - +847.9
+   * - ``make synth UNIT=cit_fmcu``, eight DPUs, both builds
+     - 844,832
+     - +935.1
      - +46.9
-     - +1,710.3
+     - +1,752.7
      - +30.8
-     - 18 min, 4.1 GB
+     - 7 min 53 s, 4.1 GB
    * - ``make synth UNIT=cit_rfu``, 17 exponent units
-     - 742,934 and 24 macros
-     - +684.9
-     - +48.9
-     - +1,437.1
-     - -1.3
-     - 40 min 42 s, 3.8 GB
+     - 363,194 and 32 macros
+     - +629.9
+     - +50.3
+     - +1,411.7
+     - -0.5
+     - 6 min 44 s, 1.9 GB
+   * - ``make synth UNIT=cit_rfu SYN_BUILD=minimal``
+     - 359,675 and 32 macros
+     - +629.9
+     - +50.3
+     - +1,411.7
+     - -0.5
+     - 6 min 38 s, 1.9 GB
    * - ``make synth UNIT=cit_post``, 34 multipliers and 2 reciprocals
-     - 679,207 and 8 macros
-     - +170.2
+     - 307,391 and 17 macros
+     - +1,039.7
      - +15.1
-     - +1,407.4
+     - +1,407.3
+     - -2.0
+     - 6 min 55 s, 1.6 GB
+   * - ``make synth UNIT=cit_post SYN_BUILD=minimal``, 16 multipliers and 1
+       reciprocal
+     - 149,131 and 16 macros
+     - +1,135.6
+     - +15.1
+     - +1,389.7
      - +7.2
-     - 61 min, 3.5 GB
+     - 3 min 50 s, 0.9 GB
    * - ``make synth UNIT=cit_core``, FMCU, RFU and Post as models
-     - 2,514,554 and 188 macros
+     - 1,782,222 and 205 macros
      - +25.4
-     - +47.7
+     - +47.4
      - +1,306.9
      - +2.4
-     - 8 min 10 s, 1.6 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``, four
-       core models
-     - 10,276,107 and 816 macros
+     - 3 min 28 s, 1.5 GB
+   * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
+     - 1,620,443 and 204 macros
+     - +25.4
+     - +47.1
+     - +1,272.2
+     - +2.4
+     - 2 min 40 s, 1.5 GB
+   * - ``make synth UNIT=cit_top``, four core models
+     - 8,519,085 and 901 macros
      - +156.6
-     - +48.3
-     - +1,369.5
-     - +7.5
-     - 4 min 8 s, 1.3 GB
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``, four core models
-     - 11,259,240 and 833 macros
-     - -830.4
      - +47.7
-     - +879.4
+     - +1,369.5
      - -2.0
-     - stopped at 21:57, after its summary
+     - 6 min 54 s, 6.4 GB
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal``, four core models
+     - 7,761,989 and 897 macros
+     - +296.7
+     - +47.7
+     - +1,450.2
+     - -2.0
+     - 6 min 13 s, 5.9 GB
 
-The times include writing the models, which took most of the ``cit_rfu``
-and ``cit_post`` runs.
+Every row is a run on the RTL of e8e9dc9 with the part netlists of Runs,
+except ``cit_fmcu``, whose link and model on e541185 were reused because
+none of its sources changed. The commands are those of the table, with
+``SYN_IMPORT`` naming the four imported netlists:
+
+.. code-block:: sh
+
+   make synth UNIT=cit_top SYN_IMPORT="cit_gbuf=<dir>/cit_gbuf/netlist.v \
+     cit_kvq=<dir>/cit_kvq/netlist.v cit_post=<dir>/cit_post/netlist.v \
+     cit_rfu=<dir>/cit_rfu/netlist.v"
+
+The links with parts left open (``SYN_LINK_OPEN``), which timed
+``cit_top`` on e541185 before every part had been synthesized, are
+superseded by these runs and were not made again.
 
 The FMCU's worst path is inside each DPU, from the stage control register
-(``u_dpu/control_q``) through 36 cells into the first stage of an adder of
-the group terms (``u_first_b.magnitude_s1[25]``), at +847.9 ps. The QK/PV
-operand select into the first stage of the 8 x 128 lanes keeps more than
-that. With the 500 ps input budget it keeps +1,671.7 ps in the part alone
-(``sas_fmcu_beat_valid`` into ``g_dpu[0].narrow_s1``, nine cells), and
-linked in the core the worst path from ``cit_sas`` into the FMCU model keeps
-+2,000.3 ps at WC and +60.7 ps of hold at BC.
+(``u_dpu/control_q[23]``) through 32 cells into the first stage of an adder
+of the group terms (``u_first_a.magnitude_s1[26]``), at +935.1 ps. The
+QK/PV operand select into the first stage of the 8 x 128 lanes keeps more
+than that, +1,671.7 ps in the part alone with the 500 ps input budget.
 
-The ``cit_rfu`` hold figure is the path that no part run saw: the output
-register of the rescale path's exponent unit (``u_rescale.u_exponent_unit``)
-drives the data pins of the rescale RAM ``u_r_ram`` directly, and with an
-ideal clock its clock-to-output delay at BC is 1.3 ps short of the 50 ps
-hold time of the ``fakeregfile_64x64`` Liberty arcs. This is left to the
-hold repair after clock-tree synthesis and is not changed in RTL. In
-``cit_post`` the worst path still runs from the header pipeline
-(``header_pipe[0][246]``) into the first stage of all 16 quantizer
-multipliers and keeps +170.2 ps.
+The ``cit_rfu`` hold figure, in both builds, is the path that no part run
+saw: the output register of the rescale path's exponent unit
+(``u_rescale.u_exponent_unit``) drives the data pins of the rescale RAM
+``u_r_ram`` directly, and with an ideal clock its clock-to-output delay at
+BC is 0.5 ps short of the 50 ps hold time of the ``fakeregfile_64x64``
+Liberty arcs (1.3 ps before the score buffers moved to macros). This is
+left to the hold repair after clock-tree synthesis and is not changed in
+RTL. Its worst setup path runs from ``prep_buf_q`` through 18 cells into the
+read address of the ``u_l_ram`` macros (+629.9 ps), as in the part alone.
 
-The core meets timing with ``cit_sas`` at 06904f9. Its ten worst setup
-endpoints at WC are the ``cit_sas`` paths of the part alone, into
+In ``cit_post`` the ten worst paths now start at the RFU output port
+``rfu_post_o``, which the budget puts 500 ps into the cycle, and run through
+20 cells into the chunk maximum of the scale stage
+(``g_scale.u_scale.chunk_max_q``, +1,039.7 ps). The path from the header
+pipeline into the first stage of the 16 quantizer multipliers, +170.2 ps
+before the row-group buffers moved to macros, is no longer among them. Hold
+at BC misses by 2.0 ps at the address pins of the inverse RAM, which the
+header pipeline drives directly, and is left to hold repair after clock-tree
+synthesis. In the minimal build Post has no INT8 output and no inverse RAM,
+and its worst path runs from the reciprocal register ``recip_s2`` through 25
+cells into the first stage of the scale multipliers (+1,135.6 ps).
+
+The core meets timing in both builds. Its ten worst setup endpoints at WC
+are the ``cit_sas`` paths of the part alone, into
 ``u_issue.next_op_q[106:109]`` (+25.4 ps to +38.8 ps), ``load_row_s1`` and
 ``u_qbuf.row_in_word_s1`` (+47.3 ps to +223.9 ps). Its ten worst hold
 endpoints at BC are the data pins of the ``u_wait_data`` RAM of
 ``cit_pquant`` (+2.4 ps), as in the part alone.
 
-``cit_kvq`` finished too late for the first top-level link, so the block was
-first linked with ``cit_kvq`` and ``cit_stmu`` left open
-(``SYN_LINK_OPEN="cit_kvq cit_stmu"``), and no path into or out of them is
-timed there. With the four core models no setup endpoint fails at WC. The
-ten worst setup endpoints are the zero threshold inputs of the four cores,
-from the register ``u_cmd/u_regs.cmd_core_zero_threshold`` (+156.6 ps for
-bit 11, +212.7 ps for bit 15 and +273.4 ps for bit 2). Inside each core that
-input fans out to the 17 exponent units of ``cit_rfu``, so the model's setup
-time on the pin is most of the path. It must be checked after placement. The
-ten worst hold endpoints at BC are the bank macro addresses of ``cit_gbuf``
-(+7.5 ps), as in the part alone. The core's own worst paths are those of the
-core run above.
+Linked with nothing open on the RTL of e8e9dc9, the default build has
+8,519,085 cells and 901 macros and the minimal build 7,761,989 cells and 897
+macros. No setup endpoint fails at WC in the default build, and the worst path is the zero
+threshold register of ``cit_cmd`` (``u_regs.cmd_core_zero_threshold``) into
+the four core models, at +156.6 ps for bit 11, +212.7 ps for bit 15 and
++273.4 ps for bit 2. Inside each core that input fans out to the 17
+exponent units of ``cit_rfu``, so the model's setup time on the pin holds
+most of the path, and the one level counted is the cell ahead of the model.
+It must be checked after placement. Hold at BC misses by 2.0 ps at the data
+pins of the match unit's data queue RAM in ``cit_kvq``
+(``u_match.u_data_queue.u_ram``), the same arc as in the part alone, which is
+left to hold repair after clock-tree synthesis. The worst paths at both
+corners are those of the link on e541185, to the picosecond, because no
+changed unit is on them. The worst path between two other units now runs
+from the pending queue of ``cit_stmu`` (``u_post.u_pending_fifo.read_ptr``)
+into the slot allocator of ``cit_gbuf`` at +596.2 ps, where the drain bits
+of ``cit_cmd`` through ``cit_stmu`` gave +670.1 ps before.
 
-Linked again with ``cit_kvq`` (``SYN_LINK_OPEN=cit_stmu``), the block's
-worst setup and hold paths are those of ``cit_kvq`` alone (-830.4 ps at WC,
--2.0 ps at BC). By 21:53 that run had given its summary and the first
-crossings of ``cit_kvq``: its packer's write queue into the crossbar queue
-of ``cit_gbuf`` keeps +1,179.6 ps, and the crossbar ready into the
-quantizer's decrement queue +1,799.1 ps. Its ten worst paths and the other
-crossings were not read before the deadline.
+The minimal build meets setup at WC by +296.7 ps. Its ten worst setup
+endpoints are inside ``cit_cmd``, in the 64-bit adds of the performance
+counters, from the job tracker's ``u_track.live_q[0]`` and from
+``u_regs.core_regs_mac_active_q[0]`` into ``u_regs.perf_count_q`` through
+30 to 35 cells, as in its link on e541185. The zero threshold paths of the
+default build do not exist there, because the skip logic is built only with
+``HAS_SKIP``. These counter paths keep less than a fifth of the period
+before placement and must be checked after it. Its ten worst hold endpoints
+at BC are those of the default build, on the same RAM of ``cit_kvq``.
 
-The paths between units that no part run saw:
+.. list-table:: Cells of ``cit_top``, each build
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each, default
+     - Cells each, minimal
+     - Macros each
+   * - ``cit_core``, timing model
+     - 4
+     - 1,782,222
+     - 1,620,443
+     - 205 (204 minimal)
+   * - ``cit_gbuf``
+     - 1
+     - 114,327
+     - 114,327
+     - 64
+   * - ``cit_kvq``, own logic
+     - 1
+     - 753,766
+     - 753,766
+     - 17
+   * - ``cit_fp32_mul`` in ``cit_kvq``
+     - 21
+     - 4,845
+     - 4,845
+     - 0
+   * - ``cit_recip`` in ``cit_kvq``
+     - 5
+     - 24,942
+     - 24,942
+     - 0
+   * - ``cit_stmu``
+     - 1
+     - 193,085
+     - 93,655
+     - 0
+   * - ``cit_dma``
+     - 1
+     - 31,091
+     - 31,091
+     - 0
+   * - ``cit_cmd``
+     - 1
+     - 71,467
+     - 60,917
+     - 0
+   * - ``cit_top``, own logic
+     - 1
+     - 6
+     - 6
+     - 0
+   * - ``cit_top``, in all
+     -
+     - 8,519,085
+     - 7,761,989
+     - 901 (897 minimal)
+
+A core is 1,782,222 cells and 205 macros in the default build and 1,620,443
+cells and 204 macros in the minimal one, with its FMCU, RFU and Post. The
+minimal core has no INT8 inverse RAM in Post, hence one macro less. The
+multipliers and reciprocals of ``cit_kvq`` are its parts and are counted
+beside it. The own logic of ``cit_top`` counts 6 cells here and 15 in its
+part run, where the six unit instances are black boxes that the count
+includes. The ``cit_kvq`` netlist is that of cb8f939 (Part netlists of the
+final links).
+
+In the path tables below a timing model is one level, and a path that ends
+at a model input counts only the cells ahead of it. The startpoint is the
+output pin of the launching flop, or the model pin where a path leaves a
+core. Flop names lose the cell suffix that Yosys adds.
+
+.. list-table:: Ten worst setup endpoints at WC, default build
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[2].u_core/cmd_core_zero_threshold[11]``
+   * - +156.6
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[11]``
+     - ``g_core[3].u_core/cmd_core_zero_threshold[11]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[2].u_core/cmd_core_zero_threshold[15]``
+   * - +212.7
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[15]``
+     - ``g_core[3].u_core/cmd_core_zero_threshold[15]``
+   * - +273.4
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[2]``
+     - ``g_core[0].u_core/cmd_core_zero_threshold[2]``
+   * - +273.4
+     - 1
+     - ``u_cmd/u_regs.cmd_core_zero_threshold[2]``
+     - ``g_core[1].u_core/cmd_core_zero_threshold[2]``
+
+.. list-table:: Ten worst hold endpoints at BC, default build
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[256]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[0]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[266]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[10]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[257]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[1]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[261]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[5]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[262]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[6]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[263]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[7]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[264]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[8]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.out_entry[265]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[4].g_deep.u_macro/wdata_in[9]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.u_round.out_lanes[15]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[15]``
+   * - -2.0
+     - 0
+     - ``u_kvq/u_rotate.u_round.out_lanes[31]``
+     - ``u_kvq/u_match.u_data_queue.u_ram.g_macros.g_row[0].g_column[0].g_deep.u_macro/wdata_in[31]``
+
+.. list-table:: Ten worst setup endpoints at WC, minimal build
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - +296.7
+     - 35
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[63]``
+   * - +312.5
+     - 33
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[127]``
+   * - +331.7
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[62]``
+   * - +347.8
+     - 32
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[126]``
+   * - +371.8
+     - 34
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[61]``
+   * - +385.4
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[125]``
+   * - +386.4
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[60]``
+   * - +425.5
+     - 31
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[124]``
+   * - +426.3
+     - 33
+     - ``u_cmd/u_track.live_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[59]``
+   * - +440.1
+     - 30
+     - ``u_cmd/u_regs.core_regs_mac_active_q[0]``
+     - ``u_cmd/u_regs.perf_count_q[123]``
+
+The paths between units that no part run saw, as the ``BETWEEN`` lines of
+the default build on e8e9dc9 give them. Each figure is the worst over the pins of
+that boundary at both corners. A path can start in a third unit when the
+driving unit passes a signal on without a register, as the drain bits of
+``cit_cmd`` do through ``cit_stmu`` and ``cit_dma``.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Setup WC (ps)
-     - Hold BC (ps)
+     - Setup (ps)
+     - Hold (ps)
      - Run
-   * - the QK/PV operand select of ``cit_fmcu`` into the first stage of the 8 x
-       128 lanes
-     - +1,671.7 alone with the 500 ps input budget, and the worst path of the
-       linked FMCU (+847.9) lies inside a DPU
-     - +38.7 (``width_s1`` into a DPU's control register)
+   * - ``cit_fmcu`` into its DPUs (the QK/PV operands ``wide_s1``)
+     - +993.4, and the path ends inside the DPU
+     - +38.7
      - ``make synth UNIT=cit_fmcu``
    * - ``cit_sas`` operands into ``cit_fmcu`` (``sas_fmcu_beat``)
      - +2,000.3
      - +60.7
      - ``make synth UNIT=cit_core``
    * - ``cit_sas`` into ``cit_rfu`` (``sas_rfu_oprev``)
-     - +2,148.1
+     - +2,147.2
      - +62.9
      - same
    * - ``cit_rfu`` into the accumulator of ``cit_sas`` (``u_acc`` write
@@ -829,11 +1356,11 @@ The paths between units that no part run saw:
      - +113.7 (``rfu_sas_score_credit``)
      - same
    * - FMCU results into ``cit_rfu``
-     - +1,195.8
-     - +117.7
+     - +1,138.2
+     - +106.7
      - same
    * - ``cit_rfu`` into ``cit_pquant`` and ``cit_post``
-     - +1,896.5 and +1,345.3
+     - +1,896.5 and +1,435.1
      - +121.2 and +50.3
      - same
    * - ``cit_pquant`` rows into the P buffer of ``cit_sas``
@@ -844,73 +1371,109 @@ The paths between units that no part run saw:
      - +2,093.3
      - +118.1
      - same
-   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
-       (``gbuf_core_rdata``)
-     - at least +2,002.3, the worst path from ``cit_gbuf`` into the core models
-       (``gbuf_core_dec_ready``)
-     - +42.2
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN="cit_kvq cit_stmu"``
+   * - the drain bits at the core's ports, through its own logic, into
+       ``cit_post`` and ``cit_sas``
+     - +788.8 and +1,469.6, with the 500 ps input budget
+     - +100.3 and +96.1
+     - same
    * - the zero threshold register of ``cit_cmd`` into the four cores
      - +156.6, the worst path of the block
-     - +73.7 or more
+     - +96.1 for any ``cit_cmd`` path into a core
+     - ``make synth UNIT=cit_top``
+   * - the pending queue of ``cit_stmu`` into the slot allocator of
+       ``cit_gbuf`` (``u_post.u_pending_fifo.read_ptr``)
+     - +596.2
+     - +57.7
      - same
-   * - the cores' decrements into the slot allocator of ``cit_gbuf``
-     - +1,484.0
-     - +169.0
-     - same
-   * - the cores' write beats into ``cit_dma``
-     - +1,307.3
-     - +59.0 or more
+   * - the drain bits of ``cit_cmd`` into ``cit_stmu``
+     - +897.7
+     - +48.7
      - same
    * - ``cit_dma`` beat flags into the performance counters of ``cit_cmd``
      - +517.0
      - +50.9
      - same
-   * - ``cit_gbuf`` ready into ``cit_dma``
-     - +1,900.8
-     - +60.7
+   * - ``cit_kvq`` done sequence into ``cit_stmu``
+     - +873.8
+     - +56.7
      - same
-   * - ``cit_stmu`` address pipeline into ``cit_gbuf`` and ``cit_dma``
-     - not timed, ``cit_stmu`` was not synthesized on this RTL
-     - not timed
-     - none
+   * - the cores into ``cit_stmu`` (drained flags, post ready)
+     - +1,052.2
+     - +231.7
+     - same
+   * - ``cit_dma`` address generator into ``cit_stmu``
+     - +1,041.7
+     - +87.2
+     - same
    * - ``cit_kvq`` packer writes into the crossbar queue of ``cit_gbuf``
-     - +1,179.6
-     - not read
-     - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
-   * - ``cit_gbuf`` ready into the decrement queue of ``cit_kvq``
-     - +1,799.1
-     - not read
+     - +1,187.1
+     - +73.3
+     - same
+   * - ``cit_cmd`` into ``cit_dma`` and ``cit_kvq``, the worst setup paths
+       through the drain bits
+     - +1,173.3 and +1,490.8
+     - +62.5 and +109.3
+     - same
+   * - the cores' write beats into ``cit_dma``
+     - +1,335.4
+     - +320.8
+     - same
+   * - ``cit_gbuf`` into ``cit_stmu`` (accept enable, grants)
+     - +1,524.5
+     - +63.5
+     - same
+   * - the cores' read requests and decrements into ``cit_gbuf``
+     - +1,683.1
+     - +102.6
+     - same
+   * - ``cit_stmu`` into ``cit_kvq``
+     - +1,643.8
+     - +74.3
+     - same
+   * - ``cit_stmu`` into ``cit_cmd``
+     - +1,680.4
+     - +44.7
+     - same
+   * - ``cit_dma`` write ready into the cores
+     - +1,704.6
+     - +84.7
+     - same
+   * - ``cit_gbuf`` ready into ``cit_kvq`` and ``cit_dma``
+     - +1,788.7 and +1,857.1
+     - +49.6 and +76.3
+     - same
+   * - the landing queue of ``cit_dma`` into ``cit_kvq`` and ``cit_gbuf``
+     - +1,874.8 and +1,774.8
+     - +76.2 and +87.9
+     - same
+   * - ``cit_stmu`` requests into ``cit_dma``
+     - +1,888.5
+     - +67.6
+     - same
+   * - the broadcast of a KV word from ``cit_gbuf`` to the four cores
+       (``gbuf_core_rdata``)
+     - at least +1,987.6, the worst path from ``cit_gbuf`` into the core
+       models (``gbuf_core_dec_ready``)
+     - +42.2
+     - same
+   * - ``cit_stmu`` posts into the cores
+     - +2,001.3
+     - +46.3
+     - same
+   * - the error flags of ``cit_kvq`` into ``cit_cmd``
+     - +2,288.7
+     - +57.0
      - same
 
 What did not finish
 ~~~~~~~~~~~~~~~~~~~
 
-One Yosys run at a time was allowed, and under this load the DPU alone took
-39 minutes. The following were not run or did not finish by 22:00:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part or run
-     - State
-   * - ``cit_stmu`` at 30 KV slots, both builds
-     - not run, so the top-level link leaves it open and its address
-       pipeline into ``cit_gbuf`` and ``cit_dma`` is not timed
-   * - every part of the minimal build (``cit_rfu_rfe``, ``cit_rfu``,
-       ``cit_post``, ``cit_cmd``, ``cit_stmu``, ``cit_core``, ``cit_top``)
-     - not run, so ``make synth UNIT=cit_top SYN_BUILD=minimal`` has not run
-   * - ``make synth UNIT=cit_top`` with no part left open
-     - not run, because ``cit_stmu`` is missing
-   * - ``make synth UNIT=cit_top SYN_LINK_OPEN=cit_stmu``
-     - stopped at the deadline (21:57) while it searched the crossings,
-       after its summary and the crossings of ``cit_gbuf`` and of the
-       multipliers and reciprocals, so its ten worst paths, the
-       ``BETWEEN`` lines and its failing endpoints were not written
-   * - ``make place UNIT=cit_gbuf`` on the current RTL
-     - stopped after 90 minutes, 55 of them in timing-driven global
-       placement (overflow 0.30), to free its 4.3 GB for the linked runs when
-       the free memory of the machine was at 3 GB
+Every link of the table of linked runs finished in both builds. One part
+netlist was not synthesized again on e8e9dc9, for time: ``cit_kvq`` is
+linked from cb8f939 with its shorter drain delay. ``make synth-part
+UNIT=cit_kvq`` took 30 minutes on the RTL of the timing fix, and the new
+constant adds a bit to each tag's drain age counter, far from the worst
+paths of the unit.
 
 Global buffer
 ~~~~~~~~~~~~~
@@ -1059,6 +1622,415 @@ timing-driven global placement, at an overflow of 0.30 and 4.4 GB, to free
 memory for the linked runs (What did not finish). So the -81.2 ps placed
 figure of the old crossbar is not replaced yet.
 
+Area
+----
+
+Each core's support units came out larger than its multiplier array. In the
+linked runs on e541185 ``cit_rfu`` had 742,934 cells and ``cit_post``
+679,207, against 825,608 for the eight DPUs of ``cit_fmcu``. Most of the
+difference was storage held in flops. The RFU score buffers and the Post
+row-group buffers were each 16 banks of exactly 4,096 bits, the wrapper's
+flop limit, so every core held 128 Kbit in flops with their write enables
+and read multiplexers. Both now sit on register-file macros.
+
+Where the cells go
+~~~~~~~~~~~~~~~~~~
+
+We count the cells of each part netlist of ``make synth-part``. The flow
+flattens a part, so a flop keeps its hierarchical name and a gate does not.
+Each gate is therefore counted with the first flop, macro or part input
+whose input cone holds it, searching backwards from all of them at once.
+Gates that reach only output ports are counted apart.
+
+.. list-table:: Parts of ``cit_rfu`` and ``cit_post``, own logic, default build
+   :header-rows: 1
+
+   * - Part
+     - Contents
+     - Cells before
+     - Flops before
+     - Cells after
+     - Flops after
+     - Adders and compares after
+   * - ``cit_rfu`` score buffers (``u_scores.g_bank``)
+     - arrays, write steering, read registers and multiplexers
+     - 374,280
+     - 73,728
+     - 6,303 and 8 macros
+     - 0
+     - none
+   * - ``cit_rfu`` score fill (``u_scores``)
+     - tile max, key mask, buffer sides, key-pair registers after
+     - 10,659
+     - 1,247
+     - 12,450
+     - 2,023
+     - 9 and 16
+   * - ``cit_rfu`` element inputs
+     - operand selects ahead of the 16 exponent units
+     - 22,251
+     - 0
+     - 9,378
+     - 0
+     - with the unit's own logic
+   * - ``cit_rfu`` row sums (``u_rowsum``)
+     - 16-key tree, pair, half and update
+     - 47,158
+     - 2,753
+     - 47,113
+     - 2,753
+     - 168 and 74, which form 18 FP32 adders and one FP32 multiplier
+   * - ``cit_rfu`` control and slot state
+     - exp issue, slot copies of m and l, element context
+     - 19,954
+     - 5,180
+     - 18,975
+     - 5,179
+     - 18 and 38
+   * - ``cit_rfu`` rescale (``u_rescale``)
+     - factor working copy, r RAM inputs, exponent unit inputs
+     - 8,996
+     - 1,145
+     - 8,978
+     - 1,145
+     - 0 and 3
+   * - ``cit_rfu`` state RAM inputs
+     - m and l write data
+     - 9,284
+     - 0
+     - 9,637
+     - 0
+     - with the unit's own logic
+   * - ``cit_post`` row-group buffers (``g_bank``)
+     - arrays, write steering, read registers and multiplexers
+     - 367,957
+     - 66,048
+     - 6,221 and 8 macros
+     - 0
+     - none
+   * - ``cit_post`` INT8 scales (``g_scale``)
+     - group max-abs, scale and inverse tables, scale pass
+     - 33,113
+     - 5,494
+     - 25,850 and 1 macro
+     - 3,446
+     - 5 and 77
+   * - ``cit_post`` INT8 codes (``g_quant``)
+     - rounding, clamp, code pairs, data pipeline
+     - 18,051
+     - 1,475
+     - 13,574
+     - 1,475
+     - 96 and 64
+   * - ``cit_post`` control and normalize pipeline
+     - drain sequence, header pipeline, rotation, job ends
+     - 11,927
+     - 1,075
+     - 13,529
+     - 1,849
+     - 70 and 5
+   * - ``cit_post`` output queue (``u_out``)
+     - 10 write beats
+     - 10,969
+     - 3,061
+     - 10,972
+     - 3,061
+     - 12 and 0
+   * - ``cit_post`` drain and block queues
+     - 6 row-group entries, 4 blocks
+     - 10,057
+     - 2,424
+     - 10,035
+     - 2,424
+     - 8 and 0
+   * - ``cit_post`` row-sum reciprocals (``u_recip``)
+     - l RAM inputs, reciprocal table
+     - 4,734
+     - 1,111
+     - 4,729
+     - 1,111
+     - 1 and 4
+   * - ``cit_post`` row addresses (``u_walk``)
+     - walker of the output rows
+     - 2,387
+     - 132
+     - 2,463
+     - 132
+     - 7 and 0
+
+Gates that reach only output ports are 1,074 cells in ``cit_rfu`` and 5,390 in
+``cit_post`` before the change (1,074 and 5,387 after). The macros and the part
+instances (17 in ``cit_rfu``, 36 in ``cit_post``) make up the rest of each
+total. The last column counts the adders, subtractors and compares that
+Yosys infers before technology mapping (``scripts/area_operators.py``), and
+the cell columns come from ``scripts/area_cones.py`` on the part netlists.
+The multipliers, reciprocals and exponent units of both units are parts of
+their own and not in these rows.
+
+Before the change the score buffers held 76% of the RFU's own cells and the
+row-group buffers 79% of Post's. Of those cells 73,728 and 66,048 were flops
+(the arrays and their registered read data), and the rest were write
+enables, write data steering and read multiplexers: 8 to 1 per score bank
+and then 16 to 1 over the row halves of a score word, which falls in the
+element inputs, and 128 to 1 per Post bank. On macros each buffer keeps
+about 6,300 cells of write steering, and the element inputs of the RFU lose
+the 16-to-1 select (22,251 to 9,378 cells). The arithmetic is small beside
+the old buffers. The row-sum tree of the RFU is 47,113 cells, and the 17
+exponent units and the multipliers and reciprocals of Post are parts of
+their own.
+
+.. list-table:: Own logic of ``cit_rfu`` and ``cit_post``, ``make synth-part``, default build
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Macros
+     - Cell area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Bits in flop arrays
+   * - ``cit_rfu`` before
+     - 493,697
+     - 84,053
+     - 24 ``fakeregfile_64x64``
+     - 71,791
+     - +684.9
+     - +19.1
+     - 70,912
+   * - ``cit_rfu`` after
+     - 113,957
+     - 11,100
+     - 24 ``fakeregfile_64x64``, 8 ``fakeregfile_128x64``
+     - 21,564
+     - +629.9
+     - +19.1
+     - 5,376
+   * - ``cit_post`` before
+     - 464,629
+     - 80,820
+     - 8 ``fakeregfile_64x64``
+     - 64,208
+     - +950.0
+     - +7.2
+     - 77,052
+   * - ``cit_post`` after
+     - 92,813
+     - 13,498
+     - 9 ``fakeregfile_64x64``, 8 ``fakeregfile_128x64``
+     - 16,394
+     - +1,039.7
+     - -2.0
+     - 9,468
+
+The before rows are the RTL of this release and give the same cells and
+slack as the runs of Whole block. The cell area is the flow's Yosys report
+and includes the macros (234 um2 for a ``fakeregfile_64x64``, 281 um2 for a
+``fakeregfile_128x64``). The last column counts the arrays of the RTL that
+stay in flops (the score buffers, the row-group buffers, the queues and
+tables below), without pipeline registers.
+
+The RFU falls from 493,697 to 113,957 cells and Post from 464,629 to 92,813,
+77% and 80% fewer, and the cell area with the macros from 71,791 to
+21,564 um2 and from 64,208 to 16,394 um2. The linked runs of Whole block
+give the rest, before on the RTL of e541185 and after on e8e9dc9:
+
+.. list-table:: Linked cells before and after the buffers moved to macros
+   :header-rows: 1
+
+   * - Run
+     - Cells before
+     - Cells after
+     - Change
+   * - ``make synth UNIT=cit_rfu``, with its 17 exponent units
+     - 742,934
+     - 363,194
+     - -51%
+   * - ``make synth UNIT=cit_post``, with its multipliers and reciprocals
+     - 679,207
+     - 307,391
+     - -55%
+   * - ``make synth UNIT=cit_core``, one core
+     - 2,533,778
+     - 1,782,222
+     - -30%
+   * - ``make synth UNIT=cit_core SYN_BUILD=minimal``
+     - 2,360,305
+     - 1,620,443
+     - -31%
+   * - ``make synth UNIT=cit_top``, the block
+     - 11,482,228
+     - 8,519,085
+     - -26%
+   * - ``make synth UNIT=cit_top SYN_BUILD=minimal``
+     - 10,693,425
+     - 7,761,989
+     - -27%
+
+Each core loses 751,556 cells in the default build. The block also gains
+44,107 cells in ``cit_stmu`` and loses 1,026 in ``cit_gbuf`` with their own
+changes, and the macros go from 833 to 901 (17 more per core).
+
+Post gains 89.7 ps of setup at WC. The worst path of the RFU is the one it
+had before, from the preparation select ``prep_buf_q`` through a buffer
+chain and one AO21x1 that drives 24 pins of the l RAM read address (799 ps
+in that cell). It keeps +629.9 ps against +684.9 ps, the difference coming
+from another buffer chain on the same net, and placement will buffer it.
+Post misses hold at BC by 2.0 ps at the address pins of the inverse RAM,
+which flops drive directly. With ideal clocks their clock-to-output at BC is
+under the 50 ps hold time of the macro, the same arc as at the RFU's rescale
+RAM and the quantizer's data queue, and it is left to the hold repair after
+clock-tree synthesis.
+
+Buffers on macros
+~~~~~~~~~~~~~~~~~
+
+A 32-bit array word would leave half of a 64-bit macro column unused, so
+both buffers pack two values into one 64-bit word and use eight banks
+instead of sixteen. No write mask is used, so the two halves of a word must
+be written together and read together. They hold one value of an even key
+(or lane) and of the odd key after it:
+
+* RFU scores: bank word = row half ``e`` at keys ``2j`` and ``2j + 1``. Entry
+  ``e`` of key pair ``p`` of a chunk (``p = key[3:1]``) sits in bank
+  ``(e + p) mod 8`` at address ``{buffer, chunk, e}``. A QK beat with an
+  even key is held in a register. The beat with the odd key writes row
+  halves 0 to 7 of the pair in the eight banks, and row halves 8 to 15 follow
+  in the next cycle from the held values. An exp chunk reads row half ``e``
+  of 16 keys from the eight banks and rotates the words by ``e mod 8``.
+* Post: bank word = value ``s = 2 * row + half`` at lanes ``2j`` and
+  ``2j + 1``. Slot ``s`` of lane pair ``p`` of a quarter sits in bank
+  ``(s + p) mod 8`` at address ``{buffer, s, quarter}``. Slots 0 to 7 (rows 0
+  to 3) are written with the odd lane and slots 8 to 15 in the next cycle.
+  An output beat reads one slot of 16 lanes and rotates the words by
+  ``s mod 8``.
+
+Each buffer maps onto eight ``fakeregfile_128x64`` (128 words of 64 bits,
+8,192 bits each), the whole 64 Kbit of two row groups. The read latency
+stays one cycle, so no pipeline depth changes and Microarchitecture,
+Pipeline latencies holds as it is.
+
+The late write of the upper half never meets a read. In the RFU the first
+chunk of a buffer is read four cycles after its last beat at the earliest
+(full, row-state read, prepared, run), three cycles after the late write.
+In Post the drain of a row group starts at row 0, which the late write does
+not touch. A 1R1W read of the word being written returns X in simulation,
+so the checkers assert both rules (``a_score_read_write``,
+``a_bank_read_write``), that keys arrive as even and odd pairs and that the
+two writes never fall in one cycle.
+
+The INT8 inverse table of Post (64 inverses of 32 bits) is written once per
+scale item and read once per code beat, which fits the 1R1W register file.
+At 2,048 bits it is under the wrapper's limit, so ``cit_ram_1r1w`` now takes
+the limit as a parameter (``FLOP_MAX_BITS``, 4,096 by default) and this
+instance sets it to 0. One ``fakeregfile_64x64`` (234 um2) is smaller than
+2,048 flops with their 64-to-1 multiplexer (about 750 um2 of flops alone).
+The code beats read the RAM one stage ahead of the multiplier output, so
+the output latency is unchanged. The checker asserts that a code beat only
+reads a row whose scales are written, so the scale pass never writes the
+word being read.
+
+The wrapper's default limit stays at 4,096 bits. Lowering it to 2 Kbit would
+also move the 16 x 256 arrays of ``cit_sas_kvbuf``, the 128 x 16 banks of
+``cit_kvq_turn`` and the 32 x 128 word RAMs of ``cit_kvq_vscale`` onto
+macros, whose 218 ps clock-to-output falls on paths timed with flops, and
+``cit_sas`` keeps only +25.4 ps. That choice belongs with those units.
+
+Arrays left in flops
+~~~~~~~~~~~~~~~~~~~~
+
+Every array of 2 Kbit or more in the two units is on a macro except the
+output queue of Post. The state RAMs were on macros already: m and l of the
+RFU (32 x 512 each) and the row sums of Post (32 x 512) use eight
+``fakeregfile_64x64`` each at half their depth, and the rescale factors of
+the RFU (64 x 512) fill theirs. m and l share a read address but are written
+at different times, so without a write mask they cannot share a word. The
+arrays below 2 Kbit are listed because they are most of what is left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Ports and access
+     - Reason for flops
+   * - ``cit_post`` output queue (``u_out``)
+     - 3,030 (10 x 303)
+     - FIFO, one push per output beat, head shown on the DMA write port in
+       the cycle it is read
+     - The head must be on the port without a read cycle. A RAM would add
+       a 303-bit head register, and 10 words would take five
+       ``fakeregfile_64x64`` (1,170 um2), more than the 3,030 flops
+       (about 1,100 um2).
+   * - ``cit_post`` group max-abs (``chunk_max_q``)
+     - 1,984
+     - 16 of 64 entries compared and updated by every final beat, all read
+       by the scale pass
+     - 16 read-modify-writes per cycle
+   * - ``cit_post`` drain and block queues
+     - 1,206 (6 x 201), 1,200 (4 x 300)
+     - FIFOs with their heads read in the same cycle
+     - head without a read cycle, 6 and 4 words
+   * - ``cit_post`` scale table, reciprocal table
+     - 1,024 each
+     - scale table: four groups of a row read at once; reciprocal table: read
+       by the normalize stage and the scale pass in the same cycle
+     - wide or dual reads
+   * - ``cit_rfu`` slot copies (``slot_m_old_q``, ``slot_m_new_q``,
+       ``l_work_q``)
+     - 1,024 each
+     - all 16 row halves written in one cycle at the start of a row group,
+       then m read by the rescale issue and an exp chunk and l by the row-sum
+       update in the same cycle, and all of l read for the l RAM word
+     - 16-entry writes and reads, up to three reads per cycle
+   * - ``cit_rfu`` rescale working copy, tile max
+     - 1,024 each
+     - one factor written per cycle beside a lookup and a whole-word read;
+       every tile max compared and updated by each QK beat
+     - whole-word reads, 16 read-modify-writes per cycle
+
+Quantizer tables
+~~~~~~~~~~~~~~~~
+
+The quantizer's tables are reported here and not changed. The figures are
+from ``make synth-part UNIT=cit_kvq`` on the RTL with the quantizer's timing
+changes (the rotation's balanced row-exponent tree and the registered lane
+subtractors), 753,792 cells and 17 macros, against 756,705 cells in the
+first whole run of Whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Bits in flops
+     - Cells of its part
+   * - landing snoop V bounds, per staging slot, key half and lane
+       (``u_work.u_land``)
+     - 32,768
+     - 274,489
+   * - V corner turn banks, 16 x 128 x 16 (``u_write.u_turn``)
+     - 32,768
+     - 200,867
+   * - V scale and middle word RAMs, 4 x 32 x 128 (``u_vscale``)
+     - 16,384
+     - 93,853
+   * - packer write queue, 16 x 274 (``u_quant.u_pack``)
+     - 4,384
+     - 19,703
+   * - scale FIFO, 44 x 48 (``u_match.u_scale_fifo``)
+     - 2,112
+     - 7,453
+   * - rotation row buffer (``u_rotate``)
+     - 2,048
+     - 26,600
+
+These six tables hold 90,464 bits and their parts 622,965 cells, 83% of
+the unit. The cells of a part are counted by input cone as above, so they
+include the part's other logic. ``cit_fmcu_dpu`` holds 256 bits in one
+array and 3,589 flops in all, with 148 multipliers, 262 adders and
+subtractors and 60 compares before mapping (Yosys on the RTL of this
+release), in 90,166 cells (Whole block, Runs).
+
 Open timing paths
 -----------------
 
@@ -1081,13 +2053,12 @@ registered one cycle ahead of the arrays, with an enable and address flop per
 array, and the unit keeps +25.4 ps alone and in the core link. A buffer turns
 ready only after its last delayed write, so the core's cycles are unchanged.
 
-``cit_kvq``, synthesized whole for the first time, misses by 830.4 ps at WC.
-The worst path runs from the read stage's mask register
-(``u_read.mask_push_entry``) through 73 logic levels to the rotation's side
-and row exponent registers (``u_rotate.side_q``, ``fill_exponent_q``,
-``leave_exponent_q``, 30 endpoints), and 43 endpoints in the first stage of
-the lane subtractors miss by up to 78.2 ps. The row exponent must be found
-over more pipeline stages, and that change is not made yet.
+``cit_kvq`` first missed by 830.4 ps at WC, on the rotation's row exponent
+and the lane subtractors. With the exponent maximum as a balanced tree and an
+operand register ahead of the subtractors it keeps +901.3 ps alone (``make
+synth-part UNIT=cit_kvq``, Whole block, Runs), and its only miss is the
+2.0 ps of hold at BC on RAM data pins before clock-tree synthesis. The link
+of ``cit_top`` with ``cit_kvq`` was not run again.
 
 Layout
 ------
@@ -1129,9 +2100,10 @@ The sizes of the units are local parameters of ``cit_pkg`` (lanes, DPUs,
 banks, trackers and buffer depths), shared by every unit. No unit has a
 parameter that reduces it. Their only parameters are the build options
 (``HAS_STA``, ``HAS_SKIP``, ``HAS_INT8OUT``) and the dispatch order of
-``cit_sas``. A unit past 40,000 cells is therefore laid out by its largest
-parts. A unit whose build option changes its logic is laid out in both builds,
-with the option set to 0 for the minimal build.
+``cit_sas``. A unit past 40,000 cells is therefore laid out by its parts,
+each of which is a module of its own. A part with a build option of its own
+is laid out in both builds, with the option set to 0 for the minimal build. A
+part without one is the same netlist in both builds and is laid out once.
 
 .. list-table::
    :header-rows: 1
@@ -1162,19 +2134,28 @@ with the option set to 0 for the minimal build.
      - ``cit_fp32_add``. The 128 lane multipliers and the sum tree are written
        in the unit itself, so it has no other part.
    * - ``cit_sas``
-     - 79,990 and 148 macros
-     - whole, as listed in ``PNR_RUNS``. It is past 40,000 cells, and its
-       parts have not been chosen.
+     - 129,196 and 148 macros
+     - ``cit_sas_intake``, ``cit_sas_issue``, ``cit_sas_dispatch``,
+       ``cit_sas_flow``, ``cit_sas_kvbuf`` (with the registered K and V
+       writes) and ``cit_sas_qbuf``. ``cit_sas_acc`` and ``cit_sas_pbuf``
+       hold little besides their macros, which are the same
+       ``fakeregfile_128x64`` as those of ``cit_sas_qbuf``, and are not laid
+       out.
    * - ``cit_cmd``
-     - 70,348
-     - whole, both builds, as listed in ``PNR_RUNS``. It is past 40,000
-       cells, and its parts have not been chosen.
+     - 71,467
+     - ``cit_cmd_ring`` (37,068) and ``cit_cmd_regs`` in both builds,
+       ``cit_cmd_track`` and ``cit_cmd_abort`` once. The glue in
+       ``cit_cmd`` itself is not laid out.
    * - ``cit_stmu``
      - 150,273
-     - whole, both builds, as listed in ``PNR_RUNS``. It is past 40,000
-       cells, and its parts have not been chosen.
+     - ``cit_stmu_agen``, ``cit_stmu_trav``, ``cit_stmu_issue`` and
+       ``cit_stmu_wtrav`` first, then ``cit_stmu_post`` and
+       ``cit_stmu_resid``, whose RTL changes with the KV slot reserve of
+       Microarchitecture, Tile manager. No part has a build option. The
+       minimal build only leaves out ``cit_stmu_wtrav`` and
+       ``cit_stmu_resid``, so the default runs cover it.
    * - ``cit_kvq``
-     - not measured, ``cit_kvq_lane`` alone is 48,829
+     - 753,792 and 17 macros, ``cit_kvq_lane`` alone is 114,386
      - ``cit_kvq_lane`` with 4 of its 16 lanes (``LANE_COUNT``, set by
        ``PNR_PARAMS_cit_kvq_lane``). The lanes are identical.
    * - ``cit_gbuf``
@@ -1185,35 +2166,121 @@ with the option set to 0 for the minimal build.
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-table`` at the deadline of this round,
-on 8 cores shared with other builds at a load average between 13 and 35 and
-with the free memory of the machine at times below 1 GB. Each layout ran with
-``SYN_CORES=3``, at most two at a time, and a second run was started only
-with at least 8 GB available. The rows of ``cit_rfu_rfe`` (default),
-``cit_fp32_add`` and ``cit_fp32_mul`` are the runs of the previous round,
-copied into the build folder, because none of their sources has changed
-since. ``cit_dma`` was run on its reset fix ("Reset-clean cit_dma"), which is
-not yet merged into this branch.
+The table below is the output of ``make pnr-table`` at the deadline of this
+round, with the rows of earlier rounds added by hand. The machine has 8 cores
+and 24 GB, shared with synthesis runs and Verilator builds at a load average
+of 11 to 14. The runs of this round used ``SYN_CORES=3`` (``cit_gbuf_bank``)
+or 4.
+
+* The rows of ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
+  ``cit_recip`` and ``cit_gbuf_slots`` are copied from the tables of earlier
+  rounds. None of their sources has changed since, and their run folders
+  are not in this build folder.
+* The ``cit_dma`` row is the third attempt, run on main at e541185 in a
+  separate checkout.
+* The other rows were made in this round from this branch.
 
 .. code-block:: text
 
-   unit            build    size                  cells at synthesis  routed/unrouted  DRC  port delays  WNS WC (ps)  WHS BC (ps)  time (min)  memory (GB)  result
-   cit_dma         default  full                  31091               -                -    -            -            -            46          1.1          FAIL: no final report, stopped in 5_2_route
-   cit_rfu_rfe     default  part of cit_rfu       14662               14050/0          0    200/200      +427.6       +40.4        135         5.1          pass
-   cit_fp32_add    default  part of cit_fmcu_dpu  2508                2507/0           0    98/98        +488.5       +51.0        19          2.1          pass
-   cit_fp32_mul    default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
-   cit_recip       default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
-   cit_post_recip  default  part of cit_post      -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_rfu_rfe     minimal  part of cit_rfu       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_gbuf_slots  default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
-   cit_gbuf_bank   default  part of cit_gbuf      2562                -                -    -            -            -            7           0.8          FAIL: no final report, stopped in 5_2_route
-   cit_kvq_lane    default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_sas         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd         default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd         minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu        default  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu        minimal  full                  -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 5 of 15 runs pass
+   unit              build    size                  cells at synthesis  routed/unrouted  DRC  port delays  WNS WC (ps)  WHS BC (ps)  time (min)  memory (GB)  result
+   cit_dma           default  full                  31091               -                -    -            -            -            17          1.1          FAIL: no final report, stopped in 5_2_route: Terminated
+   cit_rfu_rfe       default  part of cit_rfu       14662               14050/0          0    200/200      +427.6       +40.4        135         5.1          pass
+   cit_fp32_add      default  part of cit_fmcu_dpu  2508                2507/0           0    98/98        +488.5       +51.0        19          2.1          pass
+   cit_fp32_mul      default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
+   cit_recip         default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
+   cit_gbuf_slots    default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
+   cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5259/0           0    526/526      +1306.1      -1.7         37          8.8          FAIL: hold BC -1.7
+   cit_post_recip    default  part of cit_post      30493 + 8 macros    31321/0          0    602/602      +671.5       +5.9         103         10.3         pass
+   cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            9           0.7          FAIL: no final report, stopped in 5_2_route
+   cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
+   cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_regs      default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_regs      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_track     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_abort     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_intake    default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_issue     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_dispatch  default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_flow      default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_kvbuf     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_sas_qbuf      default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_kvq_lane      default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_agen     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_trav     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_issue    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_wtrav    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_post     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_resid    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   pnr: 6 of 28 runs pass
+
+The result column names the checks that failed. ``make pnr-table`` counts a
+row that it cannot read as a failure, so the copied rows count as not run in
+this build folder.
+
+``cit_gbuf_bank`` (2,562 cells and 4 macros) missed twice in earlier rounds
+because of where the macro placer put its macros. At the first attempt the
+placer flipped the four macros so that their clock pins lay on the bottom
+edge of the core. After detailed placement the clock reached one macro at
+515.7 ps at BC, against 263.4 ps at the flop that drives its ``ce_in``, and
+the clock tree step stopped with ``RSZ-0060`` after 1,195 hold buffers. At
+the second attempt the placer was given a fence 9 um inside the core. It put
+the macros in another order and orientation but kept them on the bottom
+edge, global route ended at -8.2 ps of hold, and the first pass of the
+detailed route left 2,916 violations.
+
+For the third attempt ``syn/cit_gbuf_bank_macros.tcl`` places the macros.
+The four macros sit along the bottom of the core in two pairs, and the
+macros of a pair face each other across a channel of 25.3 um, mirrored (MY)
+on the left and unrotated (R0) on the right. Every pin of the macro is on one
+side edge, with the clock, enable, write enable and address at its top, so
+in both orientations the clock pin lies at the top, towards the flops. The
+pins of the unit stay off the bottom edge and the lowest 100 um of the
+sides. The core is at 30% utilization for this unit, a square of 196 um, to
+make the channels that wide.
+
+* The clock tree step found no hold violation and inserted no buffer.
+* Global route repaired 66 hold endpoints with 74 buffers, and left +0.2 ps
+  of hold and +1,204.4 ps of setup.
+* The detailed route needed six iterations (721, 95, 25, 1, 1 and 0
+  violations), 32 minutes and 8.8 GB. Every net is routed, with no DRC
+  violation.
+* On the final layout setup is met at both corners (+1,306.1 ps at WC) and
+  hold at WC (+41.6 ps). Hold at BC misses by 1.7 ps on seven paths from
+  ``xbar_bank_wdata_s1`` to ``wd_in`` of ``g_row[0]``. The clock reaches
+  that macro 33 ps after the flop that the input delays refer to, and the
+  macro's hold time is 50 ps.
+
+The run is missed after three attempts, with -1.7 ps at BC as its best. The
+2 ps lost between global route and the extracted layout could be covered
+by a hold margin for the repair (``HOLD_SLACK_MARGIN`` of the flow), which
+was not run.
+
+``cit_dma`` (31,091 cells) missed for the third time. The run was made on main
+at e541185 in a separate checkout, on the RTL with the reset fixes (Gate
+level). It reached the same figures as in the previous round through global
+route: no hold violation and no hold buffer at the clock tree, +449.2 ps of
+setup and +40.7 ps of hold after global route as the worst over both
+corners, and no antenna violation. The detailed route was then stopped twice
+when the machine ran short of memory.
+
+* The first route was stopped at 00:57 after 4 minutes, at 30% of the first
+  iteration with 1,487 violations and 7.0 GB. The detailed route of
+  ``cit_gbuf_bank``, which held 7.3 GB, ran beside it.
+* The route was restarted from the global route at 01:24 and stopped at
+  01:49, at 90% of the first iteration with 3,911 violations and 8.8 GB.
+
+The figures after global route stay its best. Its detailed route needs
+about 9 GB and about three hours, with no other run of that size beside it.
+
+``cit_post_recip`` (30,493 cells and 8 macros) passes, with +21.8 ps of hold
+at WC and +1,064.6 ps of setup at BC. The clock tree step repaired 128 hold
+endpoints with 202 buffers, and global route 132 endpoints with 527 buffers.
+The detailed route needed seven iterations (9,858, 1,527, 1,245, 32, 1, 1 and
+0 violations), 70 minutes and 10.3 GB, the most of any run so far. The worst
+hold path at BC runs from the input ``rfu_post_l`` into ``wdata_in`` of a
+``fakeregfile_64x64`` (+5.9 ps), the same kind of path that misses in
+``cit_gbuf_bank``. The worst setup path inside the unit is in the subtractor
+of the second Newton step of ``u_recip`` (+802.2 ps).
 
 ``cit_recip`` passes, with +99.9 ps of hold at WC and +1,627.2 ps of setup at
 BC. Its worst setup path at WC is inside the subtractor of the first Newton
@@ -1221,60 +2288,32 @@ step (``g_step[0].u_sub.magnitude_s1`` to ``g_step[0].u_sub.y``). The router
 needed five iterations (7,016, 1,073, 1,049, 24 and 0 violations), and the
 detailed route took 2 hours 3 minutes with a peak of 7.4 GB.
 
-``cit_dma`` (31,091 cells) passed the clock tree step with no hold violation
-and no hold buffer. After global route it kept +449.2 ps of setup and
-+40.7 ps of hold as the worst over both corners, with no antenna violation.
-Its detailed route ran with two threads. Memory did not follow the thread
-count. The first iteration reached 70% with 2,655 violations after 33
-minutes at 7.8 GB as reported by the router (8.3 GB resident), against
-7.8 GB at the same point with three threads in the previous round. The route
-needed at least two more full iterations, so it could not finish by the
-deadline, and it was stopped at 21:17 with 0.6 GB free on the machine. It is
-missed, with the figures after global route as its best. A detailed route of
-this unit needs about 9 GB whatever its thread count.
-
-``cit_gbuf_bank`` (2,562 cells and 4 macros) stopped in the clock tree step
-at the first attempt, with ``RSZ-0060``. The hold repair found 855 endpoints
-at the macro inputs, the worst -177.7 ps at BC on ``ce_in`` of
-``u_ram.g_macros.g_row[3].g_column[0].g_deep.u_macro``, inserted 1,195
-buffers and reached the resizer's limit. The same clock tree rebuilt from the
-placement shows the cause. The macro placer flipped the four macros so that
-their clock pins lay on the bottom edge of the core, and after detailed
-placement the clock reached that macro at 515.7 ps at BC, against 263.4 ps at
-the flop that drives ``ce_in``. Before detailed placement every hold path met
-(+30.3 ps). For the second attempt the macro placer was given a fence 9 um
-inside the core (``syn/config.mk``). It did not move the macros off the bottom
-edge, but it placed them in another order and orientation, and the clock tree
-step then repaired 322 hold endpoints with 576 buffers. After global route
-the worst setup slack was +1,347.9 ps and the worst hold slack -8.2 ps.
-Its detailed route ended the first iteration with 2,916 violations and was
-stopped at the deadline, so it is missed, with the figures after global
-route as its best.
-Placing the macros by script with their clock pins towards the core, as for
-``cit_gbuf``, is the fix that remains.
-
 ``cit_gbuf_slots`` passes, with +61.4 ps of hold at WC and +1,443.9 ps of
-setup at BC. It was started after ``cit_recip`` had finished, ahead of
-``cit_post_recip`` and the minimal ``cit_rfu_rfe``, because at 6,906 cells it
-was the only remaining run that could finish by the deadline. The router
-needed five iterations (1,993, 193, 122, 1 and 0 violations) and 18 minutes.
+setup at BC. The router needed five iterations (1,993, 193, 122, 1 and 0
+violations) and 18 minutes.
 
 ``cit_rfu_rowsum`` (45,207 cells) and ``cit_post_scale`` (59,663 cells) are
 past 40,000 cells. Both runs were stopped in placement once synthesis had
 given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
-laid out (Sizes), and the rest of their logic is not. The detailed router held about 9 GB on ``cit_dma`` at
-31,091 cells, so neither would have fitted beside another run.
+laid out (Sizes), and the rest of their logic is not.
 
-``cit_post_recip``, the minimal ``cit_rfu_rfe``, ``cit_kvq_lane`` and the
-whole ``cit_sas``, ``cit_cmd`` and ``cit_stmu`` were not run, for time.
-``make place UNIT=cit_gbuf`` ran on its own from 19:04 and finished at 22:37
-(3.5 hours). With the crossbar's request queues it misses by 482.0 ps at WC
-on four endpoints, all in the slot allocator: from the decrement ports
-``core_gbuf_dec`` and ``kvq_gbuf_dec`` through the slot count update into
-``gbuf_stmu_alloc_ready`` (-482.0 ps) and the slot counts (-182.9 and -41.5
-ps). Hold at BC is +9.9 ps, with 204,594 cells and 64 macros after placement.
-The old miss on the crossbar's arbitration (-81.2 ps) is gone. The decrements
-need a register where they enter the allocator.
+The minimal ``cit_rfu_rfe`` (14,455 cells) was started at 03:06 after
+``cit_post_recip`` and was still running when the table was taken. Its
+detailed route had been through three iterations (4,169, 606 and 481
+violations) at 03:45.
+``cit_kvq_lane`` and the parts of ``cit_cmd``, ``cit_sas`` and ``cit_stmu``
+were not run, for time. Of these parts only ``cit_cmd_ring`` has been
+synthesized (37,068 cells, +853.8 ps of setup at WC, ``make synth
+UNIT=cit_cmd_ring``), so the rest have no cell count yet.
+
+``make place UNIT=cit_gbuf`` ran on its own and took 3.5 hours. With the
+crossbar's request queues it misses by 482.0 ps at WC on four endpoints, all
+in the slot allocator: from the decrement ports ``core_gbuf_dec`` and
+``kvq_gbuf_dec`` through the slot count update into ``gbuf_stmu_alloc_ready``
+(-482.0 ps) and the slot counts (-182.9 and -41.5 ps). Hold at BC is +9.9 ps,
+with 204,594 cells and 64 macros after placement. The old miss on the
+crossbar's arbitration (-81.2 ps) is gone. The decrements need a register
+where they enter the allocator.
 
 Hold at the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1371,7 +2410,14 @@ synthesized with.
 
 ``gate-test`` builds the harness with Verilator as ``make test-top`` does,
 with random initial values, and runs test smoke (``GATE_TEST``), the smallest
-dense job, bit-exact against the model.
+dense job, bit-exact against the model. Verilator does not simulate the
+platform's model of the reset flop (``DFFASRHQNx1``) correctly. In a chain of
+three such flops a one-cycle pulse moved through two of them on one clock
+edge and never reached the third, while Icarus moved it one flop per edge.
+``gate-test`` therefore compiles the sequential cells without that module and
+a clocked model of it (``dv/gate/cit_gate_dffasr.v``) instead. ``gate-reset``
+keeps the platform's model, which Icarus runs correctly and which carries X
+through reset as the cell library defines it.
 
 ``gate-reset`` needs Icarus, which does not read the RTL. Yosys writes the
 rest of ``cit_top`` as plain Verilog with the unit as a black box, and
@@ -1388,8 +2434,8 @@ Results
 
 We ran the checks below on the default build, on the RTL with the reset
 fixes of ``cit_dma`` described below. ``cit_cmd`` is in the list because it
-drives the AXI4-Lite outputs and ``irq``. No whole unit has passed layout
-yet (Layout, Results).
+drives the AXI4-Lite outputs and ``irq``. The netlists are those of
+synthesis, and no whole unit has passed layout yet (Layout, Results).
 
 .. list-table::
    :header-rows: 1
@@ -1400,18 +2446,82 @@ yet (Layout, Results).
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,091
-     - pass, bit-exact, 12,337 cycles in 60.5 s, on the netlist of 31,051
-       cells from before the reset fixes, not run again since
+     - not known. Passed, bit-exact (12,460 cycles in 22.9 s), with the
+       platform's flop model
      - pass, every control output known through reset and the 64 cycles
        after it
    * - ``cit_cmd``
      - 71,467
-     - not run. The target waited 50 minutes for one of the two slots
-       for whole-block Verilator builds on the machine, and was then
-       stopped for lack of time (the build with the ``cit_dma`` netlist
-       took 48 minutes)
+     - not known. Failed with the platform's flop model, stopped by the
+       watchdog at cycle 203,552 with no AXI traffic for 200,000 cycles
      - pass, every control output known through reset and the 64 cycles
        after it
+
+The ``gate-reset`` rows are from the previous round, on netlists of the same
+cell counts, and were not run again. The ``gate-test`` builds took 13 minutes
+and 1.3 GB each (``TOP_BUILD_JOBS=2``).
+
+With the platform's cell models the ``cit_cmd`` netlist does not behave as
+its RTL. We ran test
+``registers`` on the same build, and its first descriptor, which is invalid
+on purpose, never completes.
+
+* Expected (RTL): a record with status 1, ``IRQ_STATUS`` 0x5,
+  ``ERR_STATUS`` 0x4 and ``RING_HEAD`` 1.
+* Seen (netlist): no record, the ring halts with ``IRQ_STATUS`` 0x2,
+  ``ERR_STATUS`` 0 and ``RING_HEAD`` 0. The descriptor was read (64 bytes),
+  and no fetch error was reported.
+
+A halt without ``ERR_STATUS[0]`` means that the entry at the queue head
+carries a fetch error that the descriptor did not have when it arrived.
+
+The netlist is right and the simulation model of one flop is not. We
+synthesized ``cit_cmd_ring`` alone with the same flow (``make gate-netlist
+UNIT=cit_cmd_ring``, 37,068 cells) and simulated it beside its RTL in
+Verilator for 20,000 cycles, with the same random inputs (a mix of valid and
+invalid descriptors, aborts, back-pressure and fetch errors) and every flop
+starting at 0. The RTL handed over 782 jobs and 2,495 invalid or aborted
+descriptors.
+
+* With the platform's cell models, the outputs differ from cycle 11 on
+  (19,995 of 20,000 cycles).
+* With every cell replaced by its function from the Liberty files (Yosys
+  ``read_liberty``, then ``flatten``), the same netlist matches the RTL after
+  cycle 13. The only differences before that are in reset, where the flops
+  with an inverted output start at the opposite value, and in
+  ``ring_track_alloc_aborted`` while the queue is still empty, which reads an
+  entry never written and is not used then.
+* The combinational cells of the netlist give the same outputs as their
+  Liberty functions for every input. A chain of two
+  ``DFFASRHQNx1_ASAP7_75t_R`` does not: in Verilator the second flop takes
+  the new output of the first on the same clock edge, so data crosses both
+  at once. Icarus simulates the same chain correctly, and a chain of
+  ``DFFHQx4_ASAP7_75t_R`` has no such race.
+
+``DFFASRHQNx1_ASAP7_75t_R`` is the flop with asynchronous set and reset that
+the flow maps every reset flop to (all 53 of ``cit_cmd_ring``). Its model is
+a user-defined primitive (``altos_dff_sr_0``), which Verilator 5.052 does
+not simulate as Icarus does. In
+``cit_cmd_ring`` the valid bits of the decode and address-range pipelines
+(``stage_valid_q``, ``range_valid_q``) are reset flops in a row, so the
+valid of a descriptor ran ahead of its entry and the queue took an entry of
+zeros. The invalid first descriptor was then handed to the tile manager as
+a job. The queue write that assigns a whole entry and then its ``aborted``
+field is translated right by slang and Yosys: a small module with the
+pattern and the ring netlist above both match their RTL. The RTL is
+therefore unchanged.
+
+Every unit's reset flops map to this cell, so a ``gate-test`` with the
+platform models can fail on any chain of reset flops, and its pass on
+``cit_dma`` does not show that the race is absent there. With a plain model
+of the cell in place of the platform's (an ``always`` block on the clock
+edge and the two asynchronous inputs, set before reset) and the platform's
+models for every other cell, the ring netlist matches its RTL as closely as
+with the Liberty functions.
+``make gate-test`` now simulates that cell with a clocked model
+(``dv/gate/cit_gate_dffasr.v``). Its runs for ``cit_dma`` and ``cit_cmd``
+had not got a build slot by the deadline, so neither unit has a gate-level
+smoke result that counts. The side-by-side simulation is not a make target.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
@@ -1420,10 +2530,6 @@ in 6 minutes just before. ``make gate-reset UNIT=cit_cmd`` took 22 minutes
 Most of the rest is Yosys writing the RTL part of ``cit_top`` (about 80 MB of
 Verilog) and Icarus compiling it. The 82 simulated cycles take about two
 minutes.
-
-The Verilator build of ``cit_top`` with the ``cit_dma`` netlist took 48
-minutes and 1.1 GB at a load average near 20 (``TOP_BUILD_JOBS=2``), and the
-harness ran at 204 cycles per second.
 
 Reset fixes
 ~~~~~~~~~~~
@@ -1474,10 +2580,13 @@ Not run
   synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
   stopped or not started (Whole block, What did not finish). The top level elaborates, and
   no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout was run to the end for ``cit_fp32_add``, ``cit_fp32_mul`` and the
-  default ``cit_rfu_rfe`` only. ``cit_dma`` reached detailed route, where it
-  ran out of memory (Layout, Results). ``cit_fmcu_dpu`` and ``cit_cmd`` were
-  placed. The clock tree of ``cit_fmcu_dpu`` was built only for its earlier
-  version.
-* At gate level the smoke test has run with ``cit_dma`` only, and the reset
-  check with ``cit_dma`` and ``cit_cmd`` (Gate level, Results).
+* Layout passes for ``cit_fp32_add``, ``cit_fp32_mul``, ``cit_recip``,
+  ``cit_gbuf_slots`` and the default ``cit_rfu_rfe``. ``cit_gbuf_bank`` is
+  routed with no DRC violation but misses hold at BC by 1.7 ps.
+  ``cit_dma`` reached detailed route, where it was stopped for memory, and
+  most parts of the units past 40,000 cells were not run (Layout, Results).
+  ``cit_fmcu_dpu`` and ``cit_cmd`` were placed in an earlier round. The
+  clock tree of ``cit_fmcu_dpu`` was built only for its earlier version.
+* At gate level the reset check passes with ``cit_dma`` and ``cit_cmd``. The
+  smoke test with either netlist has not been run since the flop model was
+  replaced (Gate level, Results).

@@ -42,16 +42,90 @@ its ready stay high.
 
 * The quantizer's read head always wins its bank, so its data returns exactly
   ``GBUF_RD_LATENCY`` (5) cycles after the request handshake: one cycle in the
-  queue and four from the grant. Its ready drops for one cycle after it took a
-  bank that another head also asked for, so the other clients get a contested
-  bank at least every other cycle.
-* The other six clients share each bank by round robin. Reads of one word by
-  several cores in one cycle share one bank access.
+  queue and four from the grant. Its ready drops for one cycle when the head of
+  another client has lost its bank to the quantizer's read in two cycles in a
+  row.
+* The quantizer's write head wins its bank over the DMA and the cores, except
+  that it yields the bank once to a head of the DMA or of a core that lost its
+  bank to the quantizer's read or write in the cycle before.
+* The DMA and the four cores share each bank by round robin. Reads of one word
+  by several cores in one cycle share one bank access. A cycle that a write
+  head yields is granted by this round robin, among all DMA and core heads
+  that request the bank, and the grant moves the pointer like any other.
 * A core's data returns in request order, marked by ``gbuf_core_rdata_valid``,
   no earlier than ``GBUF_RD_LATENCY`` cycles after the handshake and later when
   its head waits for the bank. The intake keeps the slot offset of each read
   in flight in a return FIFO of ``GBUF_REQ_DEPTH + GBUF_RD_LATENCY + 1`` (8)
   entries and issues a read only while that FIFO has room.
+
+The quantizer reads a staging tile in address order, and every staging slot
+starts at bank 0, so two consecutive read heads of the quantizer are never on
+the same bank. A head that loses its bank to the quantizer's read therefore
+does not lose it again in the next cycle, and the read's ready stays high
+through a stream of reads. A core that copies a slot in step with the
+quantizer loses one cycle and then trails it by one bank. The quantizer's
+writes also run in address order, so the yield only comes into play where a
+head has just lost to the quantizer, mostly where the quantizer's read and
+write meet on one bank.
+
+The quantizer needs both shares. A KV tile takes 1,024 reads, and while a K
+item reads, the quantizer writes the K item's 272 words and drains the 160
+words of the V item before it from the corner turn. If those writes fall
+behind, the next V item waits for the corner turn before it reads. The rule
+this replaces dropped the read's ready after every contested grant, so a core
+reading banks in order caught up with the quantizer each time and the two
+locked into a three-cycle pattern in which the quantizer read two words. Its
+writes shared the round robin with the DMA and the cores, and fell behind
+while four cores copied slots.
+
+``make test-kvq`` runs the quantizer joined to the global buffer with four
+cores copying KV slots, and fails when the tiles that landed ahead take more
+than the 1,024-cycle budget on average, or the tiles landing just in time
+more than 1,088 cycles (Quantizer, Write-out). The DMA's beats share the
+banks as well, so the landing cannot stay a tile ahead of the reads for a
+whole stream.
+
+Because the drop needs two losses to the read in a row and the ready is a
+flop, a head can lose its bank to the read in at most three cycles in a row,
+and the read then leaves the bank for two cycles. A write head yields at most
+once and otherwise loses only to the read, so it is granted by its 6th cycle
+at the head. A DMA head shares the round robin with the four cores, which win
+at most once each before it, and loses to the quantizer's read and write in
+the cycles between. The k-th grant to the DMA and the cores on a bank comes
+by cycle 5k, so the DMA head is granted by cycle ``5 (NUM_CORES + 1)`` (25)
+at the head, counted from 0, for any number of cores. The worst case is
+reached as follows, with the DMA head and four core heads on the bank from
+cycle 0 and the DMA last in the round robin:
+
+=========== ==========================================================
+cycles      bank goes to
+=========== ==========================================================
+0           a quantizer read
+1           a quantizer write head that yielded before cycle 0
+2 to 4      quantizer reads
+5           the round robin (core 0)
+6           a new quantizer write head, which does not yield
+7 to 9      quantizer reads
+10 to 24    cycles 5 to 9 three more times (cores 1 to 3)
+25          the round robin (DMA)
+=========== ==========================================================
+
+The reads in cycles 2 to 4 are allowed because in cycle 1 the heads lost to
+the write, not to the read, so the read's ready is first low in cycle 4. The
+write heads of cycles 6, 11, 16 and 21 do not yield, because the cycle before
+each of them went to a core, so no head lost to the quantizer in it. Cycles 0 to 4 go to the quantizer in a row, so its share is
+bounded only in total, not as four cycles of every five.
+
+The write order never holds back the DMA or the quantizer's writes, so these
+bounds hold for any requests of the other clients. ``make
+formal-gbuf_xbar_wait`` proves both bounds on a crossbar cut to 2 banks of 2
+words with the four cores kept, together with the round-robin grant of every
+yielded cycle. Its cover run (``make formal-gbuf_xbar_cover``) reaches both
+bounds, so neither is loose, and a yield to the DMA past a core read that
+waits on the bank. The cover trace for cycle 25 is the solver's own and need
+not be the one above. ``make test-gbuf`` plays this case at full size and
+checks the owner of the bank in every cycle. The buffer's checker asserts the
+bounds and the round robin in every simulation.
 
 Requests that meet on one word follow these rules:
 
@@ -60,7 +134,11 @@ Requests that meet on one word follow these rules:
   read data returns, may or may not be seen.
 * A core read waits at the head of its queue while an older write of its word
   is still queued. It counts the writes queued ahead of it when it is
-  accepted, so later writes never hold it back.
+  accepted, so later writes never hold it back. A waiting read does not
+  request its bank. It is never granted, never counts as a head that lost to
+  the quantizer (for the read's ready or for a write's yield), and never
+  takes a yield or a round-robin turn, so the write it waits for, the DMA's
+  or the quantizer's, is never held back by it.
 * The quantizer's read cannot wait, so the youngest queued write of its word
   is forwarded to its read data instead of the bank word.
 * Writes of one word by the DMA and by the quantizer may land in either order
@@ -101,6 +179,28 @@ later releases its hold. The quantizer and the cores decrement the count when
 their reads retire. A slot is free when it is not held and its count is zero,
 and any operation that carries an old generation is dropped.
 
+The allocator registers the decrements as they enter, because the decrement
+ports arrive late in the cycle, and applies them one cycle later. The
+readies of the decrement ports and of the op port are high whenever the unit
+is out of reset, so they never depend on a valid. For a KV slot the idle flag
+(``gbuf_stmu_kv_idle``) is decoded from the count register with no register
+after it:
+
+* An add taken in cycle n raises the count at the end of n, so the slot is
+  not idle from cycle n+1.
+* A decrement taken in cycle n waits in the input register in cycle n+1 and
+  lowers the count at the end of n+1. A slot whose count it takes to zero is
+  idle, and free if it is released, from cycle n+2, one cycle later than
+  without the register. The allocation ready can rise in that cycle.
+* A decrement of the current generation in the input register means that
+  the count is at least one, so the slot is neither free nor idle while it
+  waits. Its generation is compared when it is applied.
+
+The count keeps ``REF_W`` bits. With the decrements in the input register it
+can hold more than the readers still owe for one cycle, but never more than
+the adds since the slot was last idle, and the tile manager keeps those
+within ``REF_W`` bits (Tile manager).
+
 Job flow
 --------
 
@@ -138,23 +238,68 @@ its fetches.
   cores served and the serve, first and last flags of each core's halves.
   The group's query tiles, the KV tiles of the union box and the groups of a
   unit are stepped by one T-major box walk.
-* The residency stage (``cit_stmu_resid``) keeps 30 entries, one per KV slot.
-  A visit whose tile is resident (tag compare over the entries) goes on as a
-  hit without a fetch. A miss takes a free entry, or else evicts the
-  resident entry whose next use is latest. The next-use key of each entry is
-  computed from the group ranges stored with the entry and the current
-  visit, and a comparator tree of two levels per stage picks the victim in
-  four cycles. The miss waits until the tree has seen the current visit and
-  until the victim has no pending reads: every post of it has been counted
-  at the slot and the slot's count is zero (``gbuf_stmu_kv_idle``). Choosing
-  among all resident tiles rather than among the idle ones keeps the
-  replacement optimal while the cores lag behind the fetches, at the cost of
-  a wait when the victim was posted recently. The release of the victim goes
-  straight to the slot port, and the issue stage allocates a new slot for the
-  fetch.
+* The residency stage (``cit_stmu_resid``) keeps ``RESID_ENTRIES`` (28)
+  entries, ``KV_RESERVE`` (2) fewer than there are KV slots. An entry holds a
+  KV tile with its job tag, the group ranges that use it, its slot and
+  generation, the number of its posts not yet counted at the slot, and its
+  posted count (below). A visit whose tile is resident (tag compare over the
+  entries) goes on as a hit without a fetch, once the slot count has room for
+  it. A miss takes a free entry, or else evicts the resident entry whose next
+  use is latest. The next-use key of each entry is computed from the group
+  ranges stored with the entry and the current visit, and a comparator tree
+  of two levels per stage picks the victim in four cycles. The miss waits
+  until the tree has seen the current visit, the victim's own slot has been
+  granted, and a release record is free with none open on the victim's
+  entry. It waits neither for the victim's posts to be counted nor for the
+  cores to read them, so the choice stays the latest next use even when the
+  cores lag behind the fetches. A victim is always of the visit's own job.
+* The victim's slot and its number of uncounted posts move to one of
+  ``RELEASE_RECORDS`` (2) release records, and the miss takes the entry at
+  once. The victim's posts were emitted before the miss, so the post stage
+  counts them before any post of the new tile. Each count that names the
+  entry goes to the entry's open record first, and the entry's own number of
+  uncounted posts includes them until they are counted. A record whose posts
+  have all been counted sends its release to the slot port, ahead of the
+  releases of retiring entries.
+* The issue stage allocates a new slot for the miss. The global buffer frees
+  a released slot only when its count reaches zero, so the cores read the
+  victim to the end while the miss lands in another slot, normally one of the
+  reserve. A windowed job therefore holds at most 28 slots in its entries and
+  2 in release records, plus released slots that are still being read. When
+  no KV slot is free, the fetch waits at allocation until the cores finish a
+  released slot. Every post of a released slot was counted before its
+  release and sits in a core queue or at a core ahead of the waiting fetch,
+  so the wait always ends.
+* Each entry keeps a posted count. It is raised by the number of cores a
+  visit serves when the visit leaves the residency stage (a miss starts it
+  at that number), and it is cleared only when the entry has no uncounted
+  post and its slot shows a count of zero (``gbuf_stmu_kv_idle``). A post
+  stays uncounted until the cycle after the slot port takes its add. The
+  global buffer lowers the idle flag in that cycle already, so the clear
+  never acts on an idle flag from before the add, and one register on the
+  flag would still be safe. The posted count is therefore never below the
+  slot count. A hit goes on only while the posted count plus the number of
+  cores it serves is at most 7, the largest value of the ``REF_W``-bit slot
+  count (``REF_W`` = 3), and waits otherwise. The slot count therefore
+  cannot overflow, whatever the depth of the queues between the residency
+  stage and the cores. The wait matters only when a tile comes back for a
+  later group before the cores have read its earlier posts (see Lookahead).
+  A waiting hit holds the visits behind it.
+* The zero test reads the slot recorded in the entry, which issue writes
+  when the fetch of a miss is granted. Until then the entry has an uncounted
+  post, so the test never reads the slot of the entry's previous tile. Issue
+  looks up the slot of a hit in fetch order, before it writes the grant of
+  any later miss, so a hit emitted before its entry was reused still takes
+  the slot of its own tile.
+* A visit that waits for room or for its victim is dropped like any other
+  visit when its tag starts to drain. Release records carry the job tag and
+  are emptied with the tag's entries once the tag is settled. Their slots
+  are still recorded as held, so the drain releases them. A slot released
+  before the drain is no longer recorded, and the cores drop its posts and
+  return their decrements.
 * At the end of a unit every resident entry retires. A retiring entry is
-  released once all of its posts have been counted, and only then can a
-  miss reuse it, so the job never holds more than 30 KV slots.
+  released once all of its posts have been counted, and only then can a miss
+  reuse the entry.
 * The address pipeline (``cit_stmu_agen``, five stages) computes the tile
   start as ``t * plane stride + h * row stride + w * token stride`` with one
   stage for the products. It also gives the row-0 output address of both
@@ -164,14 +309,18 @@ its fetches.
   entry. Post raises the slot count by the number of cores served, pushes one
   queue entry per core with that core's flags, and keeps the hold of a
   windowed KV slot (the residency stage releases it).
-* Post starts a fetched item once the quantizer has sent its two done
+* Post keeps up to ``PENDING_DEPTH`` (32) issued fetches in order, and
+  starts a fetched item once the quantizer has sent its two done
   messages. Done messages carry the job tag and are counted per tag, because
   the quantizer sends none for the work of a draining tag.
 * Every slot granted to the tile manager is recorded with its job tag and
   generation until the tile manager releases it.
 
 While ``cmd_unit_drain[t]`` is high the tile manager takes nothing new of
-tag ``t`` and drops what it holds:
+tag ``t`` and drops what it holds. Every stage reads the bit in every cycle,
+so the drain begins in the cycle the bit rises and ends in the cycle it falls,
+when the tag can be given to a new job at once. An item offered before the
+bit rose is held until it is taken, as on every stream:
 
 * Both traversals stop a job of the tag. The residency stage drops its
   visits, and the tag's resident entries are no longer hit or evicted.
@@ -185,11 +334,24 @@ tag ``t`` and drops what it holds:
   count only if its work reached the quantizer, which drops it and returns
   the decrement.
 * Post drops the tag's fetches at the head of its pending queue and keeps
-  their slots held. A hand-over that has already added its count to the slot
-  finishes its pushes, so its posts can enter the core queues in the first
-  cycles of the drain. Those posts, and the posts already in the core queues
-  and output registers, go on to the cores, which drop them and return their
+  their slots held. It clears the tag's count of done messages in every cycle
+  the bit is high, because the quantizer sends none for a draining tag, so the
+  tag's next job starts with none. A hand-over is committed once it offers its
+  count on the slot port. The add is then held until the port takes it, as on
+  every stream, and the hand-over pushes its posts in the cycles after that,
+  even when the port takes the add after the drain began. A hand-over that has not offered
+  its add when the drain begins offers none and pushes nothing. Every count
+  added to a slot is therefore matched by exactly one post per core served.
+* The posts of committed hand-overs can enter the core queues in the first
+  cycles of the drain. They, and the posts already in the core queues and
+  output registers, go on to the cores, which drop them and return their
   decrements, because their counts have already been added to the slots.
+* A job-end marker carries no count. Post may push the marker of a draining
+  tag, for example behind a hand-over that finishes in the drain, or drop
+  it. A pushed marker is counted with the tag's posts until its core has
+  taken it, and the core drops it without a decrement and reports no job
+  end. No marker of the tag is then left in a queue when the tag settles, so
+  none can reach the next job that gets the tag.
 
 Once the tag is settled (see Abort drain), every slot still recorded for it
 is released with its generation, one per cycle at the lowest priority of the
@@ -198,43 +360,77 @@ slot port, and its residency entries are emptied.
 Lookahead
 ~~~~~~~~~
 
-How far fetches run ahead of the cores is bounded by the KV slots and the
-staging slots more than by the post stage's queue of four issued fetches. A fetch takes two staging slots and the
-quantizer frees them as it reads, so at most two fetches are landing or
-queued at the quantizer. The KV slots set the tighter bound. A group's union
-box is larger than the 30 KV slots on the target shape (70 tiles for the
-1x4x2 group), so optimal replacement keeps evicting tiles of the current
-group, and the tile whose next use is latest is mostly one that was posted a
-few visits earlier. The miss then waits until every core has copied that
-tile, and the fetch only starts after that.
+How far fetches run ahead of the cores is set by three limits:
 
-We measured this, before the KV slots went from 31 to 30, with the timed
-case of the tile manager's unit testbench, in which the quantizer takes 675 cycles per K or V item, memory 200 cycles
-plus one beat per cycle, and each core 1,024 cycles per query half served,
-with two local K and V buffers. On the 16x32x32 target grid (one head) the
-residency stage waits for a victim in about 90% of the cycles, with a queue
-of four issued fetches or of 32. The deeper queue alone does not change the
-estimate. Choosing an idle victim among the tiles that are never used again
-raised it from 76.5% to 78.5% (79.3% to 81.4% with the quantizer at 512
-cycles per item) with the bytes at the optimal replay, but that change made
-the slot count overflow in ``window_244`` as well, so it is not built.
+* A fetch takes two staging slots and the quantizer frees them as it reads,
+  so at most two fetches are landing or queued at the quantizer. Issue stops
+  at the next miss until a staging slot is free, and the hits behind that
+  miss wait with it.
+* A group's union box is larger than the residency on the target shape (70
+  tiles for the 1x4x2 group against 28 entries), so optimal replacement keeps
+  evicting tiles of the current group, mostly one that was posted a few
+  visits earlier and is not yet read. Each such victim keeps its slot until
+  the cores have read it, and the misses that follow take the reserve. Once
+  every KV slot is held by an entry, a release record or a victim still
+  being read, the next miss waits at allocation for the cores to finish a
+  victim. The reserve is therefore the number of victims that can be read
+  while their replacements land.
+* A hit waits while its slot count has no room (Tile manager). On the target
+  shape a tile comes back about one group later, which is some 65,000 core
+  cycles, and its earlier posts have long been read by then. The wait binds
+  only when a small union box brings a tile back within a few visits.
 
-The queue is kept at four. With 32 entries a resident tile can be posted
-again for the next group before the cores have read its previous posts, and
-the slot count, which holds at most 7, overflowed in the ``window_244`` test.
-A deeper queue needs a hit to wait until its slot count is zero, or a wider
-count in the global buffer. The victim waits were counted by a
-probe bound into the residency stage for these runs, which is not kept.
+The post stage holds ``PENDING_DEPTH`` (32) issued fetches that wait for
+their done messages, and the fetch queue in front of issue holds four. The
+number of posts that can be outstanding on one slot is bounded by the queues
+rather than by the traversal: each core queue holds 48 posts, and a resident
+tile is posted once per group. A count wide enough for every post the queues
+can hold would need at least 8 bits in each slot of the global buffer, on
+the decrement path that already limits its timing after placement. The
+residency stage bounds the count instead (Tile manager), so ``REF_W`` stays
+at 3 and the queues can be made as deep as they pay.
 
-The wait goes away only if the residency stage keeps fewer entries than there
-are KV slots, so that a miss takes a free slot while its victim is still
-being read. The release can then go out as soon as the victim's posts are
-counted, because the global buffer frees a released slot only when its count
-reaches zero. In the same timed case, 29 entries over the 31 slots give
-88.2% (90.5% with the faster quantizer) at 1.045 times the byte minimum,
-which is computed for 31 slots. This is not built. It reads more than the byte
-minimum, which target 2 allows up to 1.15 times, and it changes how the
-residency stage and the byte minimum share ``NUM_KV_SLOTS``.
+The release records must not outnumber the reserve. While a miss waits for
+its slot, the other entries and the records then hold at most 29 of the 30
+KV slots. The remaining slot is free, released and being read, or held by an
+earlier dense fetch, so it frees without waiting for any later fetch. With
+more records than the reserve, every slot could be held by entries and
+records whose posts are queued behind the waiting miss.
+
+We chose the reserve with the timed cases of the tile manager's unit
+testbench. ``make test-stmu`` runs ``timed_4x32x32`` with the other cases,
+and ``timed_16x32x32`` runs with ``STMU_CASE=timed_16x32x32``. There the
+quantizer takes 675 cycles per K or V item, memory 200 cycles plus one beat
+per cycle, and each core 1,024 cycles per query half served, with two local
+K and V buffers. The byte ratio is the DRAM read bytes over the optimal
+replay through all 30 KV slots, which is the model's minimum. Every case
+fails above 1.15, and the ``long_t_tiles`` case, whose union boxes are long
+rows of tiles, reaches that bound first. Two release records were used, or
+one with a reserve of one.
+
+======= ======= ================== ================== ==================
+reserve entries 16x32x32 (ratio)   4x32x32 (ratio)    ``long_t_tiles``
+======= ======= ================== ================== ==================
+0       30      75.87% (1.0000)    94.70% (1.0000)    1.0000
+1       29      88.64% (1.0242)    96.54% (1.0202)    1.0629
+2       28      91.38% (1.0484)    97.08% (1.0404)    1.1136
+3       27      93.07% (1.0726)    97.33% (1.0606)    1.1521 (fails)
+4       26      94.36% (1.0968)    97.39% (1.0808)    1.1784 (fails)
+======= ======= ================== ================== ==================
+
+The first row is the RTL before this change, where a miss waited for the
+cores to read its victim. A reserve of 2 is the largest that keeps every
+case of the unit test inside 1.15. Without the release records, a miss
+waited for its victim's posts to be counted, and a reserve of 2 gave 87.63%
+on the target grid at the same bytes. The depth of the post stage queue
+makes little difference in the timed case (91.26% with four entries against
+91.38% with 32), because issue waits for a KV slot in most cycles
+(Verification, Target 2) and a deeper queue has nothing more to hold. On the
+4x32x32 grid at top level a queue of 32 gave 90.05% against 89.41% with
+four, before the reserve, so we keep 32. The timed case estimates above the
+top-level runs (75.87% against 73.48% on the target grid before this
+change), because its quantizer has a fixed service time and its cores never
+contend for the global buffer.
 
 Quantizer
 ---------
@@ -323,22 +519,49 @@ it. A dropped V item gives back its scale store at once, but the scale unit
 stays busy until the last inverse entry of the item is written, and no item
 starts its scales while it is busy.
 
-The delay is ``2 (NUM_CORES + 2) + 1`` (13) cycles. The DMA discards a
+The delay is ``5 (NUM_CORES + 1) + 2`` (27) cycles. The DMA discards a
 draining tag's beats before its landing queue and at the queue head, except
 a head that it offered before the drain and still holds, so at most one beat
-of the tag is accepted after the drain rises. The buffer accepts that beat
-in the cycle after its DMA queue head is granted, within
-``2 (NUM_CORES + 2)`` cycles of the drain, because each of the other
-``NUM_CORES + 1`` shared clients wins the bank at most once before that head
-and the quantizer's read takes a contested bank in at most two cycles of
-four. One more cycle covers the landing capture register, so the drop
-follows the count of that beat.
+of the tag is accepted after the drain rises. At worst that beat waits
+behind a full DMA request queue in the global buffer, and the buffer accepts
+it in the cycle after the queue head is granted.
 
-Both rules belong to other units (the DMA landing queue and the crossbar
-arbitration), and a change to either must keep this bound. The checker
+We count from the cycle the drain rises (cycle 0), with the DMA's queue head
+already waiting for its bank. The head is granted by cycle
+``5 (NUM_CORES + 1)`` (25) at the head (Global buffer): it needs one grant
+of the bank to each core and then its own, and the k-th of these grants
+comes by cycle 5k. The beat is accepted in cycle 26 and is held in the
+landing capture register in cycle 27, when it is added to the slot's landed
+count. The drop pushes its staging decrement in cycle 27 too, and the
+decrement FIFO has no bypass, so the buffer takes the decrement and the
+landed count is cleared in cycle 28 at the earliest, after the count of the
+beat. If a clear and a captured beat of the slot ever fell in one cycle, the
+clear would win for the count and for the V bounds, and the old beat would
+be dropped with the rest of the tile.
+
+The bound on the queue head is proved in ``make formal-gbuf_xbar_wait`` and
+asserted in the global buffer's checker. The DMA landing queue's rule is the
+DMA's own, and a change to it must keep this bound. The quantizer's checker
 asserts that no beat lands on a staging slot between its decrement and the
-next work item on it, and the late-beat abort stream of ``make test-kvq``
-lands the beat in the last cycle allowed.
+next work item on it.
+
+Simulation and the proof cover different parts of this timing:
+
+* The late-beat abort stream of ``make test-kvq`` runs the quantizer without
+  the global buffer and drives its landing snoop directly, so it lands the
+  beat in cycle 26 of the drain. The capture in cycle 27, the drop in cycle
+  27 and the clear from cycle 28 on are therefore run in simulation, at read
+  latencies 4, 5 and 6.
+* A DMA head that waits until cycle 25 is reached in the proof's cover run
+  and in a directed case of ``make test-gbuf``, which plays the worst case of
+  Global buffer on the quantizer's ports and sees a held beat accepted in
+  cycle 26. The real quantizer does not reach it. Its address-order reads,
+  which the buffer-level streams of ``make test-kvq`` run, come back to a
+  bank at most once every 16 cycles, and under that limit the DMA head is
+  granted by cycle 10 (an exhaustive search of one bank recorded in the
+  Design review, G5, which no make target reruns). The late-beat stream does
+  not run with the buffer, so no single run takes the beat from the buffer's
+  arbitration to the drop.
 
 Core
 ----

@@ -100,30 +100,66 @@ marks valid, that the first flag of a query half is on its first served tile
 only, and that no read, work item or post of a tag is issued while its drain
 bit is set.
 
-The drain check follows Microarchitecture, Tile manager. A read or work item
-of a draining tag passes only if it was offered before the drain began,
-because its sender holds it until the handshake. Query block and KV tile
-posts are judged by their slot counts, because the monitor sees the core
-queues' outputs but not their pushes. A hand-over raises its slot's count by
-the number of cores served before it pushes, so the monitor keeps, per slot
-and generation, the count added minus the posts taken. When a tag's drain
-begins it copies these open counts, and every post of that tag taken during
-the drain must be paid from the copy. Posts already queued, held in an output
-register, or pushed by a hand-over whose count was raised before the drain
-therefore pass. A fifth post on a count of four, or a post whose count was
-added after the drain began, fails. A job-end marker carries no count, so it
-passes only if it was offered before the drain. The monitor prints how many
-posts each drain took this way. Events in the cycle the drain bit rises count
-as before the drain.
+The drain check follows the drain rule of Microarchitecture, Tile manager.
+At each rising edge the monitor samples the drain vector that the units saw
+in the cycle before the edge, and it takes the vector ahead of that edge's
+handshakes. A read, work item or slot count add of a draining tag passes only
+if its valid was held from before the cycle in which the bit rose, because
+its sender holds it until the handshake. A handshake at the edge that first
+shows a bit high is judged the same way. The tag of a Q or KV slot is that of
+the last work item written to it.
 
-The rule was checked with a scratch testbench that drives the monitor module
-alone. Posts queued or held before the drain passed, and a fifth post on a
-count of four, a post on a count added during the drain, and a job end first
-offered during the drain each failed. Under the rule, the eleven abort tests
-and window_244 pass in the default build, and abort_quantizing,
-abort_half_landed and abort_landing pass in the build without options. One
-drain of abort_quantizing (default build) took a post on a count raised before
-it, and no other drain took any.
+Query block and KV tile posts are judged by their slot counts, because the
+monitor sees the core queues' outputs but not their pushes. The monitor keeps,
+per slot and generation, the count added minus the posts taken. When a tag's
+drain begins it copies these open counts, and it adds to the copy every add of
+the tag that was offered before the drain and taken during it (a committed
+hand-over). Every post of that tag taken during the drain must be paid from
+the copy, so posts already queued, held in an output register or pushed by a
+committed hand-over pass, and a fifth post on a count of four or a post on a
+count first offered in the drain fails. A job-end marker carries no count and
+passes at any time in the drain. No post of any kind may be taken for a tag
+while ``stmu_cmd_drained`` is high for it, or between the fall of its drain
+bit and the next job of that tag.
+
+For every drain the monitor prints the posts it took on counts raised before
+it, the adds offered before it and taken in it, and the job-end markers first
+offered in it, with the cycles from the tag's last add to the drain.
+
+A job-end marker counts as pushed in the drain when its core took it after a
+post whose add was taken in the drain or in the cycle before the bit rose,
+because a core queue is in order and a hand-over pushes in the cycles after
+its add. The monitor also counts, for the windowed tests, the KV slots held at
+once, the adds on a KV slot whose earlier posts no core has read (from the
+cores' decrements), the most such posts on one slot, the adds that the slot
+port kept waiting and the tiles fetched again.
+
+On this release's RTL (seed 1, both builds) every drain of the abort and
+windowed tests passes the rule (the tests of ``make test-top`` and ``make
+test-top-minimal`` run one by one on their builds), and no handshake of a
+draining tag falls on the edge where its bit rises. Three of the new tests did
+not reach their cases, and they are listed under Known issues.
+
+* The slot port took every add on a Q or KV slot in the cycle it was offered:
+  0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 115 in
+  window_abort_misses and none in the eight rounds of abort_handover, whose
+  drains took 28 to 96 posts each on counts raised before them. A committed
+  hand-over whose add is taken after the rise therefore does not occur at the
+  ports of this design, and abort_handover fails on it.
+* In abort_job_end the drains rose 11 to 23 cycles after the job's last add
+  or before it, never in the cycle after it, because the delay from the last
+  K done to that add was shorter in the aborted runs than in the run that
+  timed it. Each of those drains took the four job-end markers already
+  queued, and none took a marker pushed after it began. One drain of
+  abort_handover rose in the cycle after an add, and its two posts were
+  pushed in the drain.
+* window_queued_hits did not reach its hit (at most 2 posts of a slot
+  unread), because the next group's query blocks are quantized before its
+  first KV visit, and it is listed under Known issues. window_reuse and
+  window_cover reach the case with 50 and 44 such hits and at most 4 and 6
+  posts of one slot unread, against a count that holds 7. window_reuse held
+  all 30 KV slots and fetched 6 tiles again, as many as the model's optimal
+  replay.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
@@ -196,6 +232,18 @@ window_mixed         windowed and dense jobs with fences in a ring of eight,  mo
                      latency, jitter, bandwidth caps and stalls
 window_whole         a window of (8,8,8) over 32 tiles of (4,4,4), one more   residency and eviction with every tile in
                      than the KV slots, under a job watchdog                  use; ``CIT_WHOLE_GRID=1`` runs 32x32x32
+window_queued_hits   lines of (1,8,8) tiles along T with windows of 2 and 3    hit on a tile whose earlier posts are queued
+                     tiles and groups of 8 query tiles, d = 128 and d = 64
+                     with two heads (both builds)
+window_reuse         3x3x6 tiles of (4,4,4), window (2,2,2), group from the   every KV slot held, evicted tiles visited and
+                     model's best member (both builds)                        fetched again
+window_cover         windows of (8,8,8) over 2x2x4 tiles of (4,4,4) with a    every visit after the first group a hit
+                     half tile in T, and over 3x1x2 tiles of (2,8,4) at
+                     d = 64 with two heads (both builds)
+window_abort_misses  two aborts of a windowed job of 3x3x6 tiles with KV      drain with misses in flight, once with
+                     items in the quantizer and reads outstanding, one while  misses that evict, next windowed and dense
+                     the residency fills and one once every KV slot has been  jobs bit-exact
+                     held, read latency 250 (both builds)
 int8_output          INT8 rows at d = 64 (odd heads) and 128, every group     codes, scales and zero padding, zero rows,
                      size, all-zero rows, one large lane, partial blocks, a   large values, bytes between rows untouched
                      padded token stride, BF16 jobs between them
@@ -295,6 +343,16 @@ abort_landing        ten aborts of a d = 128 job with Lk = 320, swept from    ab
                      its V item as timed in a run without an abort, each with
                      the jobs behind and after it of abort_quantizing (both
                      builds)
+abort_job_end        twelve aborts of a d = 128 job with Lq = 512 and Lk =    job-end marker pushed in a drain
+                     128 (four cores), aimed one cycle apart from 4 cycles
+                     before to 7 after its last slot count add, as timed
+                     from the done of its last K item in a run without an
+                     abort, with no random stalls on the memory and register
+                     ports (both builds)
+abort_handover       up to eight aborts of a windowed job whose window of     slot count add offered before the drain and
+                     (8,8,8) covers 2x2x4 tiles of (4,4,4), each at another   taken in it
+                     point among its hits, until two drains have taken an
+                     add offered before them
 long_query           Lq = 32,768 against Lk = 100                             256 query blocks
 long_key             Lk = 32,768 against one query block                      512 tiles in one block
 perf                 d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no     target 1
@@ -309,11 +367,13 @@ simulation, and runs every test above except ``long_query``, ``long_key``,
 ``perf`` and ``perf_window``, which ``make perf`` runs outside CI, and
 ``options_invalid``. ``make test-top-minimal`` runs smoke, shapes_d64,
 corners, errors, threshold, multipass, options_invalid, registers,
-descriptor_fields, address_range, the four abort tests marked "both builds"
-and the six rotation and V middle tests (rotation_outliers to
+descriptor_fields, address_range, the abort and windowed tests marked "both
+builds" and the six rotation and V middle tests (rotation_outliers to
 rotation_zero) on the build with every option removed,
 where the model has no zero detector and address_range and vmid_partial leave
-out their windowed jobs.
+out their windowed jobs. There window_queued_hits, window_reuse, window_cover
+and window_abort_misses only check that their windowed jobs complete invalid
+and move no data.
 
 Requirements against the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -615,19 +675,21 @@ group, with 844 KV misses per unit.
 =========================== ================ ============================================
 figure                      one head         target
 =========================== ================ ============================================
-utilization                 73.00%           at least 80%
-``PERF_RD`` less descriptor 31,850,496 bytes at most 1.15 times the minimum (31,850,496),
+utilization                 89.52%           at least 80%
+``PERF_RD`` less descriptor 34,078,720 bytes at most 1.15 times the minimum (32,505,856),
                                              compulsory 12,582,912
-quantizer service           1,349.3 cycles   at most 1,024 cycles per KV tile
+quantizer service           1,206.1 cycles   at most 1,024 cycles per KV tile
 =========================== ================ ============================================
 
-These figures were taken before the quantizer rework below. The job is
-bit-exact and the key sets of its 16,384 query rows match. On this
-release's RTL the full grid was not measured, because its run did not finish
-in time. A 4x32x32 grid (``CIT_PERF_GRID_T=4``) gives 89.48% (89.41% before),
-the bytes at the minimum and 1,189.0 quantizer cycles per KV tile (1,215.1
-before). Queued items took 576.6 cycles each there, against 511.8 in the
-quantizer's unit test, where no core reads the global buffer.
+The run took 2,342,683 busy cycles on the RTL with the KV reserve, the
+quantizer's share of the buffer banks and 32 issued fetches in the post
+stage. It is bit-exact and the key sets of its 16,384 query rows match. The
+bytes are 1.0484 times the minimum, which is what the reserve costs in the
+tile manager's timed model as well. The test fails on the quantizer's
+service alone. In the job, 1,032 K and V items queued behind the one ahead
+took 528.8 cycles each and 792 items started cold at 699.8 cycles each. The
+figures before this round were 73.48%, the bytes at the minimum and 1,243.7
+cycles per KV tile (73.00% and 1,349.3 before the quantizer rework).
 
 The quantizer's service time per KV tile is, for each K or V work item in
 done order, the cycles from the later of its last landed beat and the
@@ -673,19 +735,42 @@ the fetch queue of the post stage as the limit and deepened it from four to
 32 issued fetches. That gave 90.05% on the 4x32x32 grid with the bytes at the
 minimum, but on the full pattern of ``window_244`` a resident tile was posted
 again for the next group before the cores had read its earlier posts, so the
-slot count (at most 7) overflowed and the output was wrong. The queue is back
-at four.
+slot count (at most 7) overflowed and the output was wrong. The residency
+stage now holds such a hit back until the slot count has room
+(Microarchitecture, Tile manager), and the queue is at 32. The tile
+manager's checker asserts that the counts added to a KV slot since it was
+last at zero never exceed 7 (``a_count_room``), which bounds the slot count
+whatever the cores do. It also asserts that the idle flag of a KV slot is
+low in the cycle after an add (``a_idle_after_add``), which the residency
+stage's zero test relies on.
 
-A timed case of the tile manager's unit testbench (``tb_stmu.cpp``, case
-``timed_16x32x32``) models the quantizer, memory and cores by their service
-times and gives 76.5% on the target grid against 73.00% measured. In it the
-residency stage waits for a victim in about 90% of the cycles, with four
-queued fetches or 32: a group's union box (70 tiles for 1x4x2) is larger than
-the 31 KV slots, so next-use replacement mostly evicts a tile posted a few
-visits earlier, and the miss waits until every core has copied it. Keeping
-two slots out of residency (29 entries over 31 slots) removes the wait and
-gives 88.2% in the model at 1.045 times the byte minimum, inside the 1.15
-bound. It is not built (Microarchitecture, Lookahead).
+The timed cases of the tile manager's unit testbench (``tb_stmu.cpp``) model
+the quantizer, memory and cores by their service times. ``timed_4x32x32``
+runs in ``make test-stmu``, and ``timed_16x32x32`` only when named
+(``make test-stmu STMU_CASE=timed_16x32x32``). Like every case, each fails
+above 1.15 times the byte minimum, and each prints the utilization, the DRAM bytes over
+the optimal replay through all 30 KV slots, and the cycles in which the
+residency stage waits for a victim or for count room and issue waits for a
+KV slot. Before the reserve it gave 75.87% on the target grid against 73.48%
+measured at top level, and the residency stage waited for a victim in about
+90% of the cycles, until every core had copied it. With 28 entries over the
+30 KV slots and two release records (Microarchitecture, Lookahead):
+
+============ =========== ========== ===================== ==================
+grid         utilization byte ratio residency waits for   issue waits for a
+                                    a victim              KV slot
+============ =========== ========== ===================== ==================
+16x32x32     91.38%      1.0484     1,458,245 of          1,455,817 cycles
+                                    2,294,900 cycles
+4x32x32      97.08%      1.0404     70,158 of 270,024     102,621 cycles
+                                    cycles
+============ =========== ========== ===================== ==================
+
+The victim waits now follow the allocation waits. Every KV slot is held by
+an entry, a release record or a victim that the cores still read, and in
+1,214,014 of the 1,458,245 waiting cycles on the target grid the chosen
+victim is a tile just missed whose own slot is not yet granted. The
+top-level figure of this RTL is not yet measured.
 
 Error bound
 ~~~~~~~~~~~
@@ -1032,10 +1117,3 @@ We took the following readings where the specification is silent.
   field, the V field, then noise, gain and offset for Q, K and V in turn.
   With these choices the figures match the float pre-check to the second
   decimal.
-* The drain rule for core posts (Microarchitecture, Tile manager) lets posts
-  of a hand-over that has already added its slot count go on to the cores.
-  The stream monitor reads "added" as accepted on the slot port, so a
-  hand-over whose add was offered before the drain and accepted after it may
-  not post. It also fails a job-end marker first offered after the drain of
-  its tag began, and it takes an add or post in the cycle the drain bit rises
-  as before the drain. No test has reached the first two cases.

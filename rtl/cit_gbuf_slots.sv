@@ -45,6 +45,7 @@ module cit_gbuf_slots
   count_t     [NUM_SLOTS-1:0] slot_count_next;
   slot_gen_t  [NUM_SLOTS-1:0] slot_gen_next;
   slot_mask_t                 slot_update;
+  slot_mask_t                 slot_zero_next;
   slot_gen_t                  alloc_gen;
 
   slot_mask_t                 slot_free;
@@ -67,8 +68,10 @@ module cit_gbuf_slots
 
   logic                       op_valid;
   slot_mask_t                 op_target;
-  logic       [ NUM_DECS-1:0] dec_valid;
-  slot_ref_t  [ NUM_DECS-1:0] dec_ref;
+  logic       [ NUM_DECS-1:0] dec_valid_in;
+  slot_ref_t  [ NUM_DECS-1:0] dec_ref_in;
+  logic       [ NUM_DECS-1:0] dec_valid_q;
+  slot_ref_t  [ NUM_DECS-1:0] dec_ref_q;
   slot_mask_t [ NUM_DECS-1:0] dec_target;
 
   // Lowest set bit by prefix OR
@@ -111,8 +114,7 @@ module cit_gbuf_slots
   // request waits a cycle when a class is full and allocs come at most every other cycle.
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_free_next[slot] = slot_update[slot] ?
-          (!slot_held_next[slot] && (slot_count_next[slot] == '0)) : slot_free[slot];
+      slot_free_next[slot] = !slot_held_next[slot] && slot_zero_next[slot];
     end
     stage_free_next = |(slot_free_next & STAGE_SLOTS);
     q_free_next = |(slot_free_next & Q_SLOTS);
@@ -162,22 +164,46 @@ module cit_gbuf_slots
 
   // OPS AND DECREMENTS
   // Every stream is accepted each cycle, so any mix of them on one slot is
-  // summed into a single count update.
+  // summed into a single count update. The readies are the reset flop alone.
   assign gbuf_stmu_slot_ready = accept_enable;
   assign gbuf_kvq_dec_ready   = accept_enable;
   assign gbuf_core_dec_ready  = {NUM_CORES{accept_enable}};
+
+  always_comb begin
+    dec_valid_in  = {core_gbuf_dec_valid, kvq_gbuf_dec_valid} & {NUM_DECS{accept_enable}};
+    dec_ref_in[0] = kvq_gbuf_dec;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      dec_ref_in[1+core] = core_gbuf_dec[core];
+    end
+  end
+
+  // DECREMENT INPUT REGISTER
+  // The decrement ports arrive late in the cycle, so they are registered before
+  // the count update and a freed slot is free one cycle later. A decrement of the
+  // current generation in this register means its count is at least one, so the
+  // slot is neither free nor idle until it is applied.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q <= '0;
+    end else begin
+      dec_valid_q <= dec_valid_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int dec = 0; dec < NUM_DECS; dec++) begin
+      if (dec_valid_in[dec]) begin
+        dec_ref_q[dec] <= dec_ref_in[dec];
+      end
+    end
+  end
 
   // Each slot compares the ids and generations itself, which keeps the
   // generation lookup off the count path. An id past the last slot decodes
   // to no slot and is dropped.
   always_comb begin
-    dec_valid  = {core_gbuf_dec_valid, kvq_gbuf_dec_valid} & {NUM_DECS{accept_enable}};
-    dec_ref[0] = kvq_gbuf_dec;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      dec_ref[1+core] = core_gbuf_dec[core];
-    end
     for (int dec = 0; dec < NUM_DECS; dec++) begin
-      dec_target[dec] = slot_mask_t'(1) << dec_ref[dec].slot;
+      dec_target[dec] = slot_mask_t'(1) << dec_ref_q[dec].slot;
     end
     op_valid  = stmu_gbuf_slot_valid && accept_enable;
     op_target = slot_mask_t'(1) << stmu_gbuf_slot_op.slot;
@@ -188,24 +214,32 @@ module cit_gbuf_slots
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       logic   [NUM_DECS-1:0] dec_hit;
       count_t                dec_count;
+      count_t                base_count;
       count_t                add_count;
       logic                  op_hit;
       for (int dec = 0; dec < NUM_DECS; dec++) begin
-        dec_hit[dec] = dec_valid[dec] && dec_target[dec][slot]
-            && (dec_ref[dec].gen == slot_gen_q[slot]);
+        dec_hit[dec] = dec_valid_q[dec] && dec_target[dec][slot]
+            && (dec_ref_q[dec].gen == slot_gen_q[slot]);
       end
       dec_count = count_t'($countones(dec_hit));
       op_hit = op_valid && op_target[slot] && (stmu_gbuf_slot_op.gen == slot_gen_q[slot]);
-      add_count = (op_hit && stmu_gbuf_slot_op.op == SLOT_OP_ADD) ? stmu_gbuf_slot_op.count : '0;
+      add_count = (op_hit && stmu_gbuf_slot_op.op == SLOT_OP_ADD) ?
+          count_t'(stmu_gbuf_slot_op.count) : '0;
 
       slot_held_next[slot] = slot_held_q[slot]
           && !(op_hit && stmu_gbuf_slot_op.op == SLOT_OP_RELEASE);
-      slot_count_next[slot] = slot_count_q[slot] + add_count - dec_count;
+      // The zero test skips the add, so the op port stays off the adder on the way to the
+      // allocation ready. The count less its registered decrements comes from flops, and an
+      // add can only keep it from zero.
+      base_count = slot_count_q[slot] - dec_count;
+      slot_count_next[slot] = base_count + add_count;
+      slot_zero_next[slot] = (base_count == '0) && (add_count == '0);
       slot_gen_next[slot] = slot_gen_q[slot];
       slot_update[slot] = op_hit || (|dec_hit);
       if (alloc_fire && alloc_pick[slot]) begin
         slot_held_next[slot]  = 1'b1;
         slot_count_next[slot] = '0;
+        slot_zero_next[slot]  = 1'b1;
         slot_gen_next[slot]   = slot_gen_q[slot] + slot_gen_t'(1);
         slot_update[slot]     = 1'b1;
       end

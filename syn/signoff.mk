@@ -2,24 +2,38 @@
 # Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part that is laid out in place of a
 # unit past 40,000 cells (Implementation, Layout). cit_rfu_rowsum and cit_post_scale are
 # themselves past 40,000 cells, so only their parts cit_fp32_add, cit_fp32_mul and cit_recip
-# are laid out. Units whose RTL is stable come first, so that a partial run covers the
-# most units.
+# are laid out. A part runs in both builds only if it has a build option of its own. Units
+# whose RTL is stable come first, so that a partial run covers the most units, and the
+# parts of cit_stmu that were last changed come last.
 PNR_RUNS ?= \
   cit_dma@default \
   cit_rfu_rfe@default@cit_rfu \
   cit_fp32_add@default@cit_fmcu_dpu \
   cit_fp32_mul@default@cit_pquant \
   cit_recip@default@cit_pquant \
-  cit_post_recip@default@cit_post \
-  cit_rfu_rfe@minimal@cit_rfu \
   cit_gbuf_slots@default@cit_gbuf \
   cit_gbuf_bank@default@cit_gbuf \
+  cit_post_recip@default@cit_post \
+  cit_rfu_rfe@minimal@cit_rfu \
+  cit_cmd_ring@default@cit_cmd \
+  cit_cmd_ring@minimal@cit_cmd \
+  cit_cmd_regs@default@cit_cmd \
+  cit_cmd_regs@minimal@cit_cmd \
+  cit_cmd_track@default@cit_cmd \
+  cit_cmd_abort@default@cit_cmd \
+  cit_sas_intake@default@cit_sas \
+  cit_sas_issue@default@cit_sas \
+  cit_sas_dispatch@default@cit_sas \
+  cit_sas_flow@default@cit_sas \
+  cit_sas_kvbuf@default@cit_sas \
+  cit_sas_qbuf@default@cit_sas \
   cit_kvq_lane@default@cit_kvq \
-  cit_sas@default \
-  cit_cmd@default \
-  cit_cmd@minimal \
-  cit_stmu@default \
-  cit_stmu@minimal
+  cit_stmu_agen@default@cit_stmu \
+  cit_stmu_trav@default@cit_stmu \
+  cit_stmu_issue@default@cit_stmu \
+  cit_stmu_wtrav@default@cit_stmu \
+  cit_stmu_post@default@cit_stmu \
+  cit_stmu_resid@default@cit_stmu
 
 # The lanes of cit_kvq_lane are identical, and 16 of them are past 40,000 cells, so the
 # part is laid out with 4.
@@ -81,6 +95,11 @@ GATE_SYNTH    = $(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 GATE_NETLIST  = $(GATE_WORK)/$(UNIT)_gate.v
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(SYN_DIR)/fakeram_models.v
+# Verilator races on the platform's model of the reset flop DFFASRHQNx1 (two stages of a shift
+# register move on one edge), so gate-test takes the sequential cells without it and a clocked
+# model from dv/gate. Icarus simulates the platform's model correctly, so gate-reset keeps it.
+GATE_SEQ_CELLS  = $(filter %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
+GATE_TEST_CELLS = $(filter-out $(GATE_SEQ_CELLS),$(GATE_CELLS)) $(GATE_WORK)/seq_cells.v dv/gate/cit_gate_dffasr.v
 GATE_DEFINES_default = -DCIT_HAS_STA=1 -DCIT_HAS_SKIP=1 -DCIT_HAS_INT8OUT=1
 GATE_DEFINES_minimal = -DCIT_HAS_STA=0 -DCIT_HAS_SKIP=0 -DCIT_HAS_INT8OUT=0
 GATE_RTL      = $(filter-out %/$(UNIT).sv,$(abspath $(filter %.sv,$(shell cat $(SYN_FLIST)))))
@@ -118,8 +137,9 @@ gate-netlist:
 
 # Top-level test through the C++ harness. The cell models carry a timescale and the RTL none.
 gate-test: gate-netlist
+	awk '/^module DFFASRHQNx1_ASAP7_75t_R /{skip = 1} !skip; /^endmodule/{skip = 0}' $(GATE_SEQ_CELLS) > $(GATE_WORK)/seq_cells.v
 	$(call top_verilate,$(GATE_WORK)/obj,$(GATE_TOP_PARAMS) $(GATE_RTL) $(GATE_CHECKERS) $(TOP_MONITOR),\
-	  $(GATE_DEFINES_$(SYN_BUILD)),--timescale 1ns/1ps -Wno-SPECIFYIGN $(GATE_NETLIST) $(GATE_CELLS))
+	  $(GATE_DEFINES_$(SYN_BUILD)),--timescale 1ns/1ps -Wno-SPECIFYIGN $(GATE_NETLIST) $(GATE_TEST_CELLS))
 	$(call top_run,$(GATE_WORK)/obj/Vcit_top,$(GATE_TEST),$(GATE_WORK)/logs)
 
 # Reset from an all-X start in Icarus. Icarus does not read the RTL, so Yosys writes the rest

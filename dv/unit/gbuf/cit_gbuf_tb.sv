@@ -12,14 +12,19 @@ module cit_gbuf_tb;
   localparam int unsigned COUNT_MAX = (1 << REF_W) - 1;
 
   // A full request queue frees when its head is granted. The head shares its bank by round
-  // robin with five other clients, and the quantizer's read takes the bank at most every other
-  // cycle. A core read also lets the four writes queued ahead of it go first.
+  // robin with five other clients, and the quantizer's read leaves the bank free in two of every
+  // five cycles. A core read also lets the four writes queued ahead of it go first.
   localparam int unsigned WRITES_AHEAD = 2 * GBUF_REQ_DEPTH;
-  localparam int unsigned WAIT_LIMIT = 2 * (NUM_CLIENTS - 2) * (WRITES_AHEAD + 1);
+  localparam int unsigned WAIT_LIMIT = 5 * (NUM_CLIENTS - 2) * (WRITES_AHEAD + 1) / 2;
   // A core response may trail its request by the waits of its queue on top of the read latency.
   localparam int unsigned CORE_LATE_LIMIT = GBUF_REQ_DEPTH * WAIT_LIMIT;
   // A hotspot wait longer than one turn of the other clients
   localparam int unsigned LONG_WAIT = NUM_CLIENTS - 1;
+  // On a hot bank the quantizer takes up to four cycles in five, and a head of the DMA or a core
+  // shares the rest by round robin, so it is served at least once per 5 (NUM_CORES + 1) + 1
+  // cycles.
+  localparam int unsigned HOT_CYCLES = 1500;
+  localparam int unsigned HOT_SERVED_MIN = HOT_CYCLES / (5 * (NUM_CORES + 1) + 1);
   // Writes of one word from the two write clients within this many cycles may land in either
   // order, and writes this recent may still be queued at a reset.
   localparam longint WRITE_WINDOW = 64;
@@ -38,7 +43,8 @@ module cit_gbuf_tb;
     MODE_RANDOM,
     MODE_HOTSPOT,
     MODE_BROADCAST,
-    MODE_RAW
+    MODE_RAW,
+    MODE_STREAM
   } mode_e;
 
   // DUT PORTS
@@ -137,6 +143,11 @@ module cit_gbuf_tb;
   int                         client_wait        [NUM_CLIENTS];
   int                         client_fires       [NUM_CLIENTS];
   int                         max_wait;
+  gbuf_addr_t                 stream_addr        [NUM_CLIENTS];
+  int                         kvq_ready_drops;
+  int                         kvq_write_yields;
+  int                         stream_kvq_stalls;
+  int                         stream_kvq_reads;
 
   gbuf_word_t                 memory_image       [ GBUF_WORDS];
   logic                       memory_known       [ GBUF_WORDS];
@@ -153,6 +164,8 @@ module cit_gbuf_tb;
   int                         held_core_reads;
   int                         broadcast_hits;
   int                         same_cycle_cases;
+  int                         yield_cases;
+  int                         latest_grant_cases;
   int                         checked_reads;
   int                         post_reset_fires;
   logic                       post_reset_watch;
@@ -170,6 +183,9 @@ module cit_gbuf_tb;
   longint                     grants_taken;
   slot_ref_t                  granted_q          [          $];
   logic                       dec_legal          [   NUM_DECS];
+  logic                       dec_taken          [   NUM_DECS];  // applied next cycle
+  slot_ref_t                  dec_taken_ref      [   NUM_DECS];
+  logic                       dec_taken_legal    [   NUM_DECS];
   logic                       op_legal;
   int                         stale_drops;
   int                         applied_decs;
@@ -332,6 +348,7 @@ module cit_gbuf_tb;
     for (int dec = 0; dec < NUM_DECS; dec++) begin
       set_dec(dec, 1'b0, '0);
       dec_legal[dec] = 1'b0;
+      dec_taken[dec] = 1'b0;
     end
     cycles_since_reset = 0;
     for (int client = 0; client < NUM_CLIENTS; client++) client_retire[client] = 1'b0;
@@ -450,6 +467,17 @@ module cit_gbuf_tb;
       broadcast_hits++;
     end
 
+    // Quantizer ready drops, and its stalls in an address-order stream
+    if (cycles_since_reset > 1 && !gbuf_kvq_rd_ready
+        && 32'(dut.u_xbar.queue_count_q[CLIENT_KVQ_RD]) != GBUF_REQ_DEPTH) begin
+      kvq_ready_drops++;
+    end
+    if (dut.u_xbar.write_yield_s0) kvq_write_yields++;
+    if (mode == MODE_STREAM && client_valid[CLIENT_KVQ_RD]) begin
+      if (gbuf_kvq_rd_ready) stream_kvq_reads++;
+      else stream_kvq_stalls++;
+    end
+
     // Handshakes
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       fire[client] = client_valid[client] && client_ready(client);
@@ -550,6 +578,14 @@ module cit_gbuf_tb;
       allocs_accepted++;
     end
 
+    // KV idle vector, low while a decrement of the slot waits in the input register
+    for (int index = 0; index < NUM_KV_SLOTS; index++) begin
+      if (gbuf_stmu_kv_idle[index] != (slot_count[FIRST_KV_SLOT+index] == 0)) begin
+        fail($sformatf("KV slot %0d idle bit %0d with count %0d", index, gbuf_stmu_kv_idle[index],
+                       slot_count[FIRST_KV_SLOT+index]));
+      end
+    end
+
     // Alloc handshake
     free = model_free();
     candidates = free & class_slots(stmu_gbuf_alloc_class);
@@ -589,17 +625,23 @@ module cit_gbuf_tb;
       end
       op_retire = 1'b1;
     end
+    // A decrement is applied the cycle after its handshake, against the generation of then.
     for (int dec = 0; dec < NUM_DECS; dec++) begin
-      if (dec_valid_port(dec) && dec_ready_port(dec)) begin
-        dec_ref = dec_port(dec);
-        slot = int'(dec_ref.slot);
-        if (slot_gen[slot] == dec_ref.gen) begin
+      if (dec_taken[dec]) begin
+        slot = int'(dec_taken_ref[dec].slot);
+        if (slot_gen[slot] == dec_taken_ref[dec].gen) begin
           slot_count[slot]--;
           applied_decs++;
-          if (dec_legal[dec]) slot_pending_decs[slot]--;
         end else begin
           stale_drops++;
         end
+        if (dec_taken_legal[dec]) slot_pending_decs[slot]--;
+      end
+      dec_taken[dec] = 1'b0;
+      if (dec_valid_port(dec) && dec_ready_port(dec)) begin
+        dec_taken[dec] = 1'b1;
+        dec_taken_ref[dec] = dec_port(dec);
+        dec_taken_legal[dec] = dec_legal[dec];
         dec_retire[dec] = 1'b1;
       end
     end
@@ -682,7 +724,19 @@ module cit_gbuf_tb;
   function automatic void drive_traffic();
     logic       cores_idle;
     gbuf_addr_t shared;
+    // Stream: the quantizer and the cores read in address order, each core with a pause now
+    // and then, beside random writes
+    if (mode == MODE_STREAM) begin
+      for (int client = CLIENT_KVQ_RD; client < NUM_CLIENTS; client++) begin
+        if (client == CLIENT_KVQ_WR || client_valid[client]) continue;
+        if (client != CLIENT_KVQ_RD && rand_below(100) < 3) continue;
+        client_valid[client] = 1'b1;
+        client_addr[client]  = stream_addr[client];
+        stream_addr[client]  = stream_addr[client] + gbuf_addr_t'(1);
+      end
+    end
     for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (mode == MODE_STREAM && client != CLIENT_DMA_WR && client != CLIENT_KVQ_WR) continue;
       if (!client_valid[client] && rand_below(100) < request_percent[client]) begin
         if (mode == MODE_BROADCAST && client >= CLIENT_CORE_RD) continue;
         client_valid[client] = 1'b1;
@@ -922,6 +976,19 @@ module cit_gbuf_tb;
     expect_grant(target.slot, target.gen + 1'b1);
     target.gen = target.gen + 1'b1;
 
+    // An add in the cycle of four decrements, which reach the count a cycle after the add
+    send_op(SLOT_OP_ADD, target, 4);
+    settle_slots();
+    send_op(SLOT_OP_ADD, target, 3);
+    send_decs(5'b01111, target);
+    settle_slots();
+    send_decs(5'b00111, target);
+    settle_slots();
+    send_op(SLOT_OP_RELEASE, target, 0);
+    settle_slots();
+    expect_grant(target.slot, target.gen + 1'b1);
+    target.gen = target.gen + 1'b1;
+
     // Five decrements and the release in one cycle free the slot
     send_op(SLOT_OP_ADD, target, 5);
     settle_slots();
@@ -1063,6 +1130,209 @@ module cit_gbuf_tb;
     end
   endtask
 
+  // YIELD PAST A WAITING READ
+  // Two quantizer writes queue on one bank behind a quantizer read, and a core read of a word
+  // written by one of them arrives while the first write yields to the DMA. From then on the
+  // core read waits for that write, and the second write's yield must go to the DMA head that
+  // lost to the first write, never to the waiting read. With dma_word set the older write of
+  // the word is the DMA's second entry instead, which must not wait for the read's turn.
+  task automatic check_step(int step, int client, logic granted);
+    if (dut.u_xbar.client_grant_s0[client] != granted) begin
+      fail($sformatf("yield case cycle %0d: client %0d grant %0d, expected %0d", step, client,
+                     dut.u_xbar.client_grant_s0[client], granted));
+    end
+  endtask
+
+  task automatic yield_past_waiting_read(int core, logic dma_word);
+    int         reader_client;
+    int         bank;
+    gbuf_addr_t words             [5];
+    logic       known;
+
+    reader_client = CLIENT_CORE_RD + core;
+    bank = rand_below(GBUF_BANKS);
+    for (int index = 0; index < 5; index++) begin
+      words[index] = gbuf_addr_t'((128 + 16 * core + 2 * index + (dma_word ? 1 : 0)) * GBUF_BANKS
+          + bank);
+    end
+
+    // Cycle 0: the first write, the quantizer read and the first DMA write are accepted
+    client_valid[CLIENT_KVQ_WR] = 1'b1;
+    client_addr[CLIENT_KVQ_WR]  = words[0];
+    client_data[CLIENT_KVQ_WR]  = rand_word();
+    client_valid[CLIENT_KVQ_RD] = 1'b1;
+    client_addr[CLIENT_KVQ_RD]  = words[1];
+    client_valid[CLIENT_DMA_WR] = 1'b1;
+    client_addr[CLIENT_DMA_WR]  = words[2];
+    client_data[CLIENT_DMA_WR]  = rand_word();
+    tick();
+
+    // Cycle 1: the read takes the bank, and the second writes are accepted
+    client_valid[CLIENT_KVQ_WR] = 1'b1;
+    client_addr[CLIENT_KVQ_WR]  = dma_word ? words[4] : words[3];
+    client_data[CLIENT_KVQ_WR]  = rand_word();
+    client_valid[CLIENT_DMA_WR] = 1'b1;
+    client_addr[CLIENT_DMA_WR]  = dma_word ? words[3] : words[4];
+    client_data[CLIENT_DMA_WR]  = rand_word();
+    @(negedge clk);
+    #2;
+    if (!(gbuf_kvq_wr_ready && gbuf_dma_wr_ready)) fail("yield case: second writes not accepted");
+    check_step(1, CLIENT_KVQ_RD, 1'b1);
+    check_step(1, CLIENT_KVQ_WR, 1'b0);
+    check_step(1, CLIENT_DMA_WR, 1'b0);
+    tick();
+
+    // Cycle 2: the first write yields to the DMA, and the core read of words[3] is accepted
+    client_valid[reader_client] = 1'b1;
+    client_addr[reader_client]  = words[3];
+    @(negedge clk);
+    #2;
+    if (!gbuf_core_rd_ready[core]) fail("yield case: core read not accepted");
+    if (!dut.u_xbar.write_yield_s0) fail("yield case: first write did not yield");
+    check_step(2, CLIENT_DMA_WR, 1'b1);
+    check_step(2, CLIENT_KVQ_WR, 1'b0);
+    tick();
+
+    // Cycle 3: the first write takes the bank, and the read waits
+    @(negedge clk);
+    #2;
+    if (!dut.u_xbar.core_blocked_s0[core]) fail("yield case: core read not waiting in cycle 3");
+    check_step(3, CLIENT_KVQ_WR, 1'b1);
+    check_step(3, CLIENT_DMA_WR, 1'b0);
+    check_step(3, reader_client, 1'b0);
+    tick();
+
+    // Cycle 4: the second write yields to the DMA head, never to the waiting read
+    @(negedge clk);
+    #2;
+    if (!dut.u_xbar.write_yield_s0) fail("yield case: second write did not yield");
+    if (!dut.u_xbar.core_blocked_s0[core]) fail("yield case: core read not waiting in cycle 4");
+    check_step(4, CLIENT_DMA_WR, 1'b1);
+    check_step(4, CLIENT_KVQ_WR, 1'b0);
+    check_step(4, reader_client, 1'b0);
+    tick();
+
+    // Cycle 5: the second write takes the bank, and in cycle 6 the read follows it
+    @(negedge clk);
+    #2;
+    check_step(5, CLIENT_KVQ_WR, 1'b1);
+    check_step(5, reader_client, 1'b0);
+    known = expect_q[core+1].size() == 1 && expect_q[core+1][0].known;
+    tick();
+    @(negedge clk);
+    #2;
+    check_step(6, reader_client, 1'b1);
+    if (!known) fail("yield case: the word of the core read is not known to the model");
+    tick();
+    ticks(GBUF_RD_LATENCY + 2);
+    if (expect_q[core+1].size() > 0) fail("yield case: core read not served");
+    yield_cases++;
+    ticks(2);
+  endtask
+
+  task automatic yield_past_waiting_read_directed();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      yield_past_waiting_read(core, 1'b0);
+      yield_past_waiting_read(core, 1'b1);
+    end
+    if (yield_cases != 2 * NUM_CORES) begin
+      fail($sformatf("only %0d of %0d yield cases past a waiting read ran", yield_cases,
+                     2 * NUM_CORES));
+    end
+  endtask
+
+  // LATEST DMA GRANT
+  // Plays the worst case of the DMA head's wait on one bank. From cycle 0 the DMA head and four
+  // core heads wait on the bank, and the DMA is last in the round robin. The quantizer reads in
+  // cycle 0, its write head that yielded in cycle -1 takes cycle 1, and then three reads, a core
+  // grant and a write head that needs no yield repeat until the DMA head is granted in cycle 25.
+  // A DMA beat held at the port behind the full queue is accepted in cycle 26.
+  function automatic gbuf_addr_t bank_word(int bank, int row);
+    return gbuf_addr_t'(row * GBUF_BANKS + bank);
+  endfunction
+
+  function automatic int latest_grant_winner(int step);
+    int phase;
+    phase = step % 5;
+    if (step == 25) return CLIENT_DMA_WR;
+    if (step == 1) return CLIENT_KVQ_WR;
+    if (step == 0 || (step >= 2 && phase >= 2)) return CLIENT_KVQ_RD;
+    if (phase == 0) return CLIENT_CORE_RD + step / 5 - 1;
+    return CLIENT_KVQ_WR;
+  endfunction
+
+  task automatic dma_latest_grant();
+    int   bank;
+    int   row;
+    int   winner;
+    int   errors_before;
+    logic held_taken;
+
+    bank = rand_below(GBUF_BANKS);
+    row  = 300;
+    held_taken = 1'b0;
+    errors_before = errors;
+    for (int step = -3; step <= 26; step++) begin
+      int phase;
+      phase = (step + 10) % 5;
+
+      // Requests accepted in this cycle
+      if (step == -3 || step == -1 || (step >= 1 && step <= 23 && phase >= 1 && phase <= 3)) begin
+        client_valid[CLIENT_KVQ_RD] = 1'b1;
+        client_addr[CLIENT_KVQ_RD]  = bank_word(bank, row);
+        row++;
+      end
+      if (step == -2 || (step >= 5 && step <= 20 && phase == 0)) begin
+        client_valid[CLIENT_KVQ_WR] = 1'b1;
+        client_addr[CLIENT_KVQ_WR]  = bank_word(bank, row);
+        row++;
+        client_data[CLIENT_KVQ_WR]  = rand_word();
+      end
+      if (step == -3 || step == -2 || step == 0 || step == 1) begin
+        client_valid[CLIENT_DMA_WR] = 1'b1;
+        client_addr[CLIENT_DMA_WR]  = bank_word(bank, row);
+        row++;
+        client_data[CLIENT_DMA_WR]  = rand_word();
+      end
+      if (step == -1) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          client_valid[CLIENT_CORE_RD+core] = 1'b1;
+          client_addr[CLIENT_CORE_RD+core]  = bank_word(bank, row);
+          row++;
+        end
+      end
+
+      @(negedge clk);
+      #2;
+      if (client_valid[CLIENT_KVQ_RD] && !gbuf_kvq_rd_ready) begin
+        fail($sformatf("latest grant case: quantizer read not accepted in cycle %0d", step));
+      end
+      if (client_valid[CLIENT_KVQ_WR] && !gbuf_kvq_wr_ready) begin
+        fail($sformatf("latest grant case: quantizer write not accepted in cycle %0d", step));
+      end
+      if (step == -1 && !dut.u_xbar.write_yield_s0) fail("latest grant case: no yield in cycle -1");
+      if (step == 1 && !dut.u_xbar.write_yielded_q) fail("latest grant case: write not yielded");
+      if (step >= 0 && step <= 25) begin
+        winner = latest_grant_winner(step);
+        if (!dut.u_xbar.client_grant_s0[winner]
+            || dut.u_xbar.head_addr_s0[winner][GBUF_BANK_W-1:0] != GBUF_BANK_W'(bank)) begin
+          fail($sformatf("latest grant case: cycle %0d not granted to client %0d", step, winner));
+        end
+        if (step < 25 && dut.u_xbar.client_grant_s0[CLIENT_DMA_WR]) begin
+          fail($sformatf("latest grant case: DMA granted early, in cycle %0d", step));
+        end
+      end
+      if (step >= 1 && step <= 25 && gbuf_dma_wr_ready) begin
+        fail($sformatf("latest grant case: held DMA beat accepted in cycle %0d", step));
+      end
+      if (step == 26) held_taken = client_valid[CLIENT_DMA_WR] && gbuf_dma_wr_ready;
+      tick();
+    end
+    if (!held_taken) fail("latest grant case: held DMA beat not accepted in cycle 26");
+    ticks(20);
+    if (errors == errors_before) latest_grant_cases++;
+  endtask
+
   // RESET
   task automatic apply_reset(int cycles);
     // Assert between edges, as an asynchronous reset may.
@@ -1117,6 +1387,10 @@ module cit_gbuf_tb;
     alloc_traffic = 1'b0;
     wait_check = 1'b0;
     max_wait = 0;
+    kvq_ready_drops = 0;
+    kvq_write_yields = 0;
+    stream_kvq_stalls = 0;
+    stream_kvq_reads = 0;
     post_reset_watch = 1'b0;
     post_reset_fires = 0;
     raw_adjacent_hits = 0;
@@ -1124,6 +1398,8 @@ module cit_gbuf_tb;
     held_core_reads = 0;
     broadcast_hits = 0;
     same_cycle_cases = 0;
+    yield_cases = 0;
+    latest_grant_cases = 0;
     checked_reads = 0;
     stale_drops = 0;
     applied_decs = 0;
@@ -1161,6 +1437,15 @@ module cit_gbuf_tb;
     $display("[gbuf] write granted as a read is accepted");
     write_grant_read_directed();
 
+    // A write head's yield with a core read waiting on its bank
+    $display("[gbuf] write yield past a waiting core read");
+    yield_past_waiting_read_directed();
+
+    // The DMA head's latest grant
+    $display("[gbuf] DMA head granted in cycle 25");
+    dma_latest_grant();
+    if (latest_grant_cases != 1) fail("DMA latest grant case did not complete");
+
     // Random traffic on every client
     $display("[gbuf] random traffic");
     wait_check = 1'b1;
@@ -1183,10 +1468,10 @@ module cit_gbuf_tb;
         fires_before[client] = client_fires[client];
       end
       set_traffic(MODE_HOTSPOT, 100);
-      ticks(1500);
+      ticks(HOT_CYCLES);
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         served = client_fires[client] - fires_before[client];
-        if (served < 1500 / NUM_CLIENTS / 2) begin
+        if (served < HOT_SERVED_MIN) begin
           fail($sformatf("client %0d served %0d times on the hot bank", client, served));
         end
       end
@@ -1199,6 +1484,24 @@ module cit_gbuf_tb;
     ticks(3000);
     set_traffic(MODE_BROADCAST, 0);
     ticks(500);
+
+    // The quantizer reading in address order beside four core streams and random writes: its
+    // ready never drops
+    $display("[gbuf] quantizer stream");
+    window_base  = gbuf_addr_t'(8192);
+    window_words = 4096;
+    stream_addr[CLIENT_KVQ_RD] = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      stream_addr[CLIENT_CORE_RD+core] = gbuf_addr_t'(2048 + 432 * core + rand_below(GBUF_BANKS));
+    end
+    set_traffic(MODE_STREAM, 30);
+    ticks(4000);
+    set_traffic(MODE_STREAM, 0);
+    ticks(50);
+    if (stream_kvq_stalls != 0 || stream_kvq_reads < 3900) begin
+      fail($sformatf("quantizer stream read %0d words and stalled %0d cycles", stream_kvq_reads,
+                     stream_kvq_stalls));
+    end
 
     // Writes and reads meeting on two words
     $display("[gbuf] write then read");
@@ -1243,6 +1546,8 @@ module cit_gbuf_tb;
     if (grants_seen < 100) fail($sformatf("only %0d grants", grants_seen));
     if (max_wait < LONG_WAIT)
       fail($sformatf("hotspot never reached a long wait (%0d)", max_wait));
+    if (kvq_ready_drops == 0) fail("quantizer read ready never dropped");
+    if (kvq_write_yields == 0) fail("quantizer write never yielded its bank");
 
     $display("[gbuf] cycles %0d, reads checked %0d, broadcasts %0d, read-after-write %0d", cycle,
              checked_reads, broadcast_hits, raw_adjacent_hits);
@@ -1251,6 +1556,11 @@ module cit_gbuf_tb;
     $display("[gbuf] forwarded reads %0d, core reads held behind a write %0d", forward_hits,
              held_core_reads);
     $display("[gbuf] reads accepted as a write of their word was granted %0d", same_cycle_cases);
+    $display("[gbuf] write yields past a waiting core read %0d", yield_cases);
+    $display("[gbuf] DMA head granted in cycle 25 of its wait with a beat held behind it %0d",
+             latest_grant_cases);
+    $display("[gbuf] quantizer ready drops %0d, write yields %0d, stream reads %0d with %0d stalls",
+             kvq_ready_drops, kvq_write_yields, stream_kvq_reads, stream_kvq_stalls);
     if (errors != 0) begin
       $fatal(1, "gbuf unit test FAILED with %0d errors", errors);
     end

@@ -351,6 +351,7 @@ int run(const Job& job, uint64_t seed, const Timing& timing) {
   std::array<bool, kCores> ended{};
   uint64_t cycle = 0;
   uint64_t end_cycle = 0;
+  bool drained_before = false;
   const uint64_t kLimit = 20000000;
 
   auto fail = [&](const char* what, int core) {
@@ -559,7 +560,9 @@ int run(const Job& job, uint64_t seed, const Timing& timing) {
     if (all_ended && end_cycle == 0) end_cycle = cycle;
     bool drained = works.empty();
     for (int c = 0; c < kCores; c++) drained = drained && core_decs[c].empty();
-    if (all_ended && drained && cycle > end_cycle + 200) break;
+    // The slot allocator applies a decrement a cycle after its handshake.
+    if (all_ended && drained && drained_before && cycle > end_cycle + 200) break;
+    drained_before = drained;
   }
 
   if (cycle >= kLimit) {
@@ -591,6 +594,10 @@ int run(const Job& job, uint64_t seed, const Timing& timing) {
                 (unsigned long long)busy, (unsigned long long)(kCores * end_cycle),
                 end_cycle ? 100.0 * double(busy) / double(kCores * end_cycle) : 0.0);
   }
+  std::printf("  waits: victim %u (its slot not granted %u), count room %u, KV allocation %u "
+              "cycles\n",
+              top->wait_victim_cycles, top->wait_ungranted_cycles, top->wait_room_cycles,
+              top->wait_alloc_cycles);
   top->final();
   return errors;
 }
@@ -659,6 +666,17 @@ int main(int argc, char** argv) {
     j.window = {8, 8, 8};
     j.group_log2 = {1, 1, 1};
     cases.push_back({"whole_grid_512", j});
+  }
+  {
+    Job j;  // whole-grid windows over 24 resident tiles, every post to four cores
+    j.heads = 2;
+    j.grid = {4, 16, 24};
+    j.tile_log2 = {0, 3, 3};
+    j.window = {8, 8, 8};
+    j.group_log2 = {2, 1, 0};
+    j.q_head_stride = 0x100000;
+    j.kv_head_stride = 0x100000;
+    cases.push_back({"whole_grid_resident", j});
   }
   {
     Job j;  // (64,1,1) tiles
