@@ -170,7 +170,7 @@ $(SYN_PARTS_DIR)/%/linked.v: $(SYN_PARTS_DIR)/%/netlist.v
 
 # OpenSTA reads its script as it runs, so each run takes a copy.
 $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
-	cp $(SYN_DIR)/link.tcl $(@D)/link.tcl
+	cp $(SYN_DIR)/link.tcl $(SYN_DIR)/worst_paths.tcl $(@D)/
 	$(SYN_PART_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(@D)/link.tcl \
 	  RUN_LOG_NAME_STEM=part SYN_NETLISTS=$< SYN_PARTS=$(*F) SYN_BLACK_BOXES="$(SYN_PARTS_$(*F))" \
 	  > $@.tmp 2>&1
@@ -183,7 +183,7 @@ $(SYN_PARTS_DIR)/%/timing.log: $(SYN_PARTS_DIR)/%/linked.v
 $(SYN_LINK_WORK)/link_timing.log: $(foreach model,$(SYN_MODELS),$(model)/$(notdir $(model))_WC.lib) \
     $(SYN_NETLISTS) $(SYN_NETLISTS:linked.v=timing.log) $(if $(SYN_OPEN_HERE),syn-always)
 	@mkdir -p $(@D) $(SYN_WORK)
-	cp $(SYN_DIR)/link.tcl $(@D)/link.tcl
+	cp $(SYN_DIR)/link.tcl $(SYN_DIR)/worst_paths.tcl $(@D)/
 	$(SYN_FLOW) run OPENROAD_EXE=$(shell command -v $(STA)) RUN_SCRIPT=$(@D)/link.tcl \
 	  WORK_HOME=$(@D) RUN_LOG_NAME_STEM=link SYN_NETLISTS="$(SYN_NETLISTS)" SYN_PARTS="$(call syn_tree,$(UNIT))" \
 	  SYN_BLACK_BOXES="$(SYN_OPEN_HERE)" SYN_MODELS="$(SYN_MODELS)" \
