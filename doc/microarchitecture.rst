@@ -342,6 +342,12 @@ bit rose is held until it is taken, as on every stream:
   even when the port takes the add after the drain began. A hand-over that has not offered
   its add when the drain begins offers none and pushes nothing. Every count
   added to a slot is therefore matched by exactly one post per core served.
+  The global buffer's slot port is ready in every cycle from the second
+  cycle after its reset, and the bound checker asserts this, so in this
+  design each add is taken in the cycle it is offered. An add offered before
+  the drain is therefore taken before it, and only the pushes of its posts
+  can fall in the drain. The rule above keeps the tile manager correct if
+  the port ever waits.
 * The posts of committed hand-overs can enter the core queues in the first
   cycles of the drain. They, and the posts already in the core queues and
   output registers, go on to the cores, which drop them and return their
