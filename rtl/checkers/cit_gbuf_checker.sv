@@ -811,8 +811,6 @@ module cit_gbuf_checker
   else $error("slot count overflow");
 
   // The slot op and decrement readies are the reset flop alone, so they never wait on a valid.
-  // The tile manager's drain rule relies on this for the slot op port (Microarchitecture,
-  // Tile manager).
   a_dec_ready_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q |-> gbuf_stmu_slot_ready && gbuf_kvq_dec_ready && (&gbuf_core_dec_ready))
