@@ -691,19 +691,20 @@ took 528.8 cycles each and 792 items started cold at 699.8 cycles each. The
 figures before this round were 73.48%, the bytes at the minimum and 1,243.7
 cycles per KV tile (73.00% and 1,349.3 before the quantizer rework).
 
-A cold item is charged from its last landed beat, and it issues its first
-read only then, because an item reads its staging tile after the whole tile
-has landed (Microarchitecture, Quantizer). It therefore costs its 512 reads
-and its pipeline tail, at least 512 cycles, and with 792 cold items no
-change inside the quantizer meets the budget: at 512 cycles for every item
-the floor is 1,024.0 cycles per tile, and with the measured 528.8 per queued
-item it is 1,043. The items start cold because the quantizer has slack: the
-service of the job's items adds up to 1,099,964 cycles, 47% of the busy
-cycles, and in the rest it waits for the landing of the next tile. Reading
-behind the landing count would overlap a cold item's reads with its landing,
-but the DMA may land a tile's beats out of row order and the quantizer's
-drops rely on an item issuing no read before its tile has landed (Drops by
-job tag), so it changes the landing and drain protocol and was not made.
+A cold item is charged from its last landed beat, and it issues its first read
+only then, because an item reads its staging tile after the whole tile has
+landed (Microarchitecture, Quantizer). It therefore costs its 512 reads and
+its pipeline tail, at least 512 cycles, and with 792 cold items no change
+inside the quantizer meets the budget: at 512 cycles for every item the floor
+is 1,024.0 cycles per tile, and with the measured 528.8 per queued item it is
+1,043. The items start cold because the quantizer has slack: the service of
+the job's items adds up to 1,099,964 cycles, 47% of the busy cycles, and in
+the rest it waits for the landing of the next tile. Reading behind the landing
+count would overlap a cold item's reads with its landing, but a tile's bursts
+may return in any order across AXI IDs (Interface), so its beats may not land
+in row order, and the quantizer's drops rely on an item issuing no read before
+its tile has landed (Drops by job tag), so it changes the landing and drain
+protocol and was not made.
 
 The quantizer's service time per KV tile is, for each K or V work item in
 done order, the cycles from the later of its last landed beat and the

@@ -153,24 +153,25 @@ with its reason.
   fails on the quantizer's service in the job, 1,206.1 cycles per d = 128 KV
   tile against the 1,024 budget (1,243.7 before the quantizer's share of the
   banks, which was the first attempt). In the job, 1,032 K and V items queued
-  behind the one ahead took 528.8 cycles each (1,057.6 per tile) and 792
-  items started cold, at 699.8 cycles each from their last landed beat. An
-  item reads its staging tile only once the whole tile has landed
+  behind the one ahead took 528.8 cycles each (1,057.6 per tile) and 792 items
+  started cold, at 699.8 cycles each from their last landed beat. An item
+  reads its staging tile only once the whole tile has landed
   (Microarchitecture, Quantizer), so a cold item costs its 512 reads and its
   pipeline tail after the last beat, at least 512 cycles, and no change inside
-  the quantizer brings 792 cold items under the budget: at 512 cycles per
-  cold item and per queued item the floor is 1,024.0 cycles per tile, and with
-  the measured 528.8 per queued item it is 1,043. The items start cold
-  because the quantizer waits for data: their service adds up to 1,099,964
-  cycles, 47% of the 2,342,683 busy cycles, so it is idle for the rest and
-  the next tile's beats are still landing when it comes back. Reading a tile
-  behind its landing count would take the cold items' reads off this figure,
-  but the DMA may land a tile's beats out of row order and the quantizer's
-  drop rule relies on an item issuing no read before its tile has landed
-  (Drops by job tag), so it is a change of the landing and drain protocol,
-  which was not made for time. This is listed as missed after two attempts.
-  The unit test with four cores copying KV slots gives 1,016.1 cycles per
-  tile that landed ahead (`make test-kvq`). The 8-head run was not made.
+  the quantizer brings 792 cold items under the budget: at 512 cycles per cold
+  item and per queued item the floor is 1,024.0 cycles per tile, and with the
+  measured 528.8 per queued item it is 1,043. The items start cold because the
+  quantizer waits for data: their service adds up to 1,099,964 cycles, 47% of
+  the 2,342,683 busy cycles, so it is idle for the rest and the next tile's
+  beats are still landing when it comes back. Reading a tile behind its
+  landing count would take the cold items' reads off this figure, but a tile's
+  bursts may return in any order across AXI IDs (Interface), so its beats may
+  not land in row order, and the quantizer's drop rule relies on an item
+  issuing no read before its tile has landed (Drops by job tag), so it is a
+  change of the landing and drain protocol, which was not made for time. This
+  is listed as missed after two attempts. The unit test with four cores
+  copying KV slots gives 1,016.1 cycles per tile that landed ahead (`make
+  test-kvq`). The 8-head run was not made.
 - The whole block is timed before placement and through timing models.
   `make synth UNIT=cit_top` links the unit netlists and times them in
   OpenSTA with a timing model per core, because the 8.5-million-cell block
