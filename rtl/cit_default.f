@@ -44,6 +44,7 @@ rtl/cit_kvq_vscale.sv
 rtl/cit_kvq_wordq.sv
 rtl/cit_kvq_work.sv
 rtl/cit_kvq_write.sv
+rtl/cit_pair_bank.sv
 rtl/cit_post.sv
 rtl/cit_post_out.sv
 rtl/cit_post_quant.sv

@@ -38,10 +38,7 @@ module cit_post
   localparam int unsigned HALF_RG_W = RG_W - 1;  // row group inside a query half
   localparam int unsigned HALF_ROW_W = HALF_RG_W + ROW_W;  // row inside a query half
   localparam int unsigned QUARTER_W = 2;  // 16-lane quarter of a 64-lane half
-  localparam int unsigned NUM_BANKS = VALUES / 2;  // one bank word holds a lane pair
-  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
-  localparam int unsigned BANK_ADDR_W = BUF_W + VALUE_W + QUARTER_W;
-  localparam int unsigned BANK_DEPTH = 1 << BANK_ADDR_W;
+  localparam int unsigned GROUP_W = BUF_W + QUARTER_W;  // row-group buffer word group
   localparam int unsigned BLOCK_QUEUE_DEPTH = 4;
   localparam int unsigned DRAIN_QUEUE_DEPTH = 6;
   localparam int unsigned MARKER_LIMIT = DRAIN_QUEUE_DEPTH - POST_RG_BUFS;
@@ -223,86 +220,29 @@ module cit_post
   );
 
   // ROW-GROUP BUFFERS
-  // A bank word holds value (row, half) of an even lane and the odd lane after it. Slot
-  // s = 2 * row + half of lane pair p in a quarter sits in bank (s + p) mod 8, so the write of
-  // slots 0..7 of a lane pair, that of slots 8..15 and an output beat's read each touch every
-  // bank once. The even lane waits in a register for its pair, and slots 8..15 are written in
-  // the cycle after the odd lane. Rows 4..7 are drained last, so no read meets that write.
-  typedef logic [1:0][31:0] pair_word_t;  // [odd lane][even lane]
+  // Value s = 2 * row + half of lane pair p in a quarter sits in bank (s + p) mod 8 at
+  // {buffer, quarter, s}. Rows 4..7 are drained last, so no read meets the late write of
+  // slots 8..15.
+  logic                      drain_read;
+  logic        [GROUP_W-1:0] drain_read_group;
+  logic        [VALUE_W-1:0] drain_read_slot;
+  value_beat_t               values_s1;
 
-  value_beat_t                         even_values_q;
-  logic                                lower_write;
-  logic                                upper_write_q;
-  logic        [  NUM_BANKS-1:0][31:0] upper_odd_q;
-  logic        [      BUF_W-1:0]       upper_buffer_q;
-  logic        [  QUARTER_W-1:0]       upper_quarter_q;
-  logic        [     BANK_W-1:0]       upper_pair_q;
-  logic        [      BUF_W-1:0]       write_buffer;
-  logic        [  QUARTER_W-1:0]       write_quarter;
-  logic        [     BANK_W-1:0]       write_pair;
-  pair_word_t  [  NUM_BANKS-1:0]       write_words;
-  pair_word_t  [  NUM_BANKS-1:0]       bank_wdata;
-  pair_word_t  [  NUM_BANKS-1:0]       bank_rdata;
-  logic                                drain_read;
-  logic        [BANK_ADDR_W-1:0]       drain_raddr;
-
-  assign lower_write = rfu_post_o_valid && rfu_post_o.lane[0];
-
-  always_ff @(posedge clk) begin
-    if (rfu_post_o_valid && !rfu_post_o.lane[0]) begin
-      even_values_q <= fill_values;
-    end
-    if (lower_write) begin
-      upper_odd_q     <= fill_values[VALUES-1:NUM_BANKS];
-      upper_buffer_q  <= fill_buffer;
-      upper_quarter_q <= rfu_post_o.lane[5:4];
-      upper_pair_q    <= rfu_post_o.lane[3:1];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upper_write_q <= 1'b0;
-    end else begin
-      upper_write_q <= lower_write;
-    end
-  end
-
-  assign write_buffer  = upper_write_q ? upper_buffer_q : fill_buffer;
-  assign write_quarter = upper_write_q ? upper_quarter_q : rfu_post_o.lane[5:4];
-  assign write_pair    = upper_write_q ? upper_pair_q : rfu_post_o.lane[3:1];
-
-  always_comb begin
-    for (int slot = 0; slot < NUM_BANKS; slot++) begin
-      if (upper_write_q) begin
-        write_words[slot] = {upper_odd_q[slot], even_values_q[NUM_BANKS+slot]};
-      end else begin
-        write_words[slot] = {fill_values[slot], even_values_q[slot]};
-      end
-    end
-  end
-
-  assign bank_wdata = (write_words << (64 * write_pair)) |
-      (write_words >> (64 * (NUM_BANKS - 32'(write_pair))));
-
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic [BANK_W-1:0] write_slot;  // slot inside the written half
-
-    assign write_slot = BANK_W'(bank) - write_pair;
-
-    cit_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH($bits(pair_word_t))
-    ) u_ram (
-        .clk  (clk),
-        .re   (drain_read),
-        .raddr(drain_raddr),
-        .rdata(bank_rdata[bank]),
-        .we   (lower_write || upper_write_q),
-        .waddr({write_buffer, upper_write_q, write_slot, write_quarter}),
-        .wdata(bank_wdata[bank])
-    );
-  end
+  cit_pair_bank #(
+      .GROUP_W(GROUP_W)
+  ) u_rows (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_valid (rfu_post_o_valid),
+      .fill_odd   (rfu_post_o.lane[0]),
+      .fill_group ({fill_buffer, rfu_post_o.lane[5:4]}),
+      .fill_pair  (rfu_post_o.lane[3:1]),
+      .fill_values(fill_values),
+      .read_valid (drain_read),
+      .read_group (drain_read_group),
+      .read_slot  (drain_read_slot),
+      .read_values(values_s1)
+  );
 
   // ROW SUMS AND RECIPROCALS
   logic  [POST_RG_BUFS-1:0] recip_done;
@@ -467,7 +407,8 @@ module cit_post
   assign drain_fire = drain_entry_ready && drain_row_valid && drain_space &&
       (!drain_entry_end || drain_pass_done) && !(drain_aborting && drain_row_start);
   assign drain_read = drain_fire && !drain_scale;
-  assign drain_raddr = {drain_head.buffer, drain_row, drain_beat};
+  assign drain_read_group = {drain_head.buffer, drain_beat[1:0]};
+  assign drain_read_slot = {drain_row, drain_beat[2]};
   assign drain_base = (!drain_head.head_dim_128 && drain_beat[2]) ? drain_head.out.addr_hi :
       drain_head.out.addr_lo;
   assign marker_done = drain_head_valid && drain_head.marker && pipe_empty && !drain_aborting;
@@ -592,12 +533,7 @@ module cit_post
     end
   end
 
-  // Stage 1: undo the bank rotation and pick recip(l); d = 128 rows take half 0's sum.
-  logic        [BANK_W-1:0] read_rotate_s1;
-  value_beat_t              values_s1;
-
-  assign read_rotate_s1 = {header_pipe[1].row[1:0], header_pipe[1].beat[2]};
-  assign values_s1 = value_beat_t'({bank_rdata, bank_rdata} >> (64 * read_rotate_s1));
+  // Stage 1: pick recip(l); d = 128 rows take half 0's sum.
   assign norm_recip_buffer = header_pipe[1].buffer;
   assign norm_recip_slot = {header_pipe[1].row, header_pipe[1].beat[2] && !header_pipe[1].head_dim_128};
 

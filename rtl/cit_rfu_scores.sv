@@ -27,9 +27,8 @@ module cit_rfu_scores
   localparam int unsigned ENTRIES = NUM_DPUS * 2;
   localparam int unsigned CHUNK_KEYS = 16;
   localparam int unsigned CHUNKS = TILE_KEYS / CHUNK_KEYS;
-  localparam int unsigned NUM_BANKS = CHUNK_KEYS / 2;  // one bank word holds a key pair
-  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
-  localparam int unsigned SCORE_DEPTH = RFU_SCORE_BUFS * CHUNKS * ENTRIES;
+  localparam int unsigned CHUNK_W = $clog2(CHUNKS);
+  localparam int unsigned SCORE_BUF_W = $clog2(RFU_SCORE_BUFS);
 
   // FILL STATE
   logic                      fill_buf_q;
@@ -87,94 +86,22 @@ module cit_rfu_scores
   end
 
   // SCORE BANKS
-  // A bank word holds one entry's scores of an even key and the odd key after it. Entry e of
-  // key pair p of a chunk sits in bank (e + p) mod 8, so the write of a key pair's entries
-  // 0..7, that of entries 8..15 and the read of one entry's chunk each touch every bank once.
-  // The even key waits in a register for its pair, and entries 8..15 of a pair are written in
-  // the cycle after the odd key, which is still ahead of the first read of the buffer.
-  typedef logic [1:0][31:0] pair_word_t;  // [odd key][even key]
-  typedef logic [CHUNK_KEYS-1:0][31:0] chunk_word_t;
-
-  logic       [  ENTRIES-1:0][31:0] even_scores_q;
-  logic                             lower_write;
-  logic                             upper_write_q;
-  logic       [ENTRIES/2-1:0][31:0] upper_odd_q;
-  logic                             upper_buf_q;
-  logic       [          1:0]       upper_chunk_q;
-  logic       [   BANK_W-1:0]       upper_pair_q;
-  logic                             write_buf;
-  logic       [          1:0]       write_chunk;
-  logic       [   BANK_W-1:0]       write_pair;
-  pair_word_t [NUM_BANKS-1:0]       write_words;
-  pair_word_t [NUM_BANKS-1:0]       bank_wdata;
-  pair_word_t [NUM_BANKS-1:0]       bank_rdata;
-  logic       [   BANK_W-1:0]       read_rotate_q;
-
-  assign lower_write = qk_beat && side.index[0];
-
-  always_ff @(posedge clk) begin
-    if (qk_beat && !side.index[0]) begin
-      even_scores_q <= result_word;
-    end
-    if (lower_write) begin
-      upper_odd_q   <= result_word[ENTRIES-1:ENTRIES/2];
-      upper_buf_q   <= fill_buf_q;
-      upper_chunk_q <= side.index[5:4];
-      upper_pair_q  <= side.index[3:1];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upper_write_q <= 1'b0;
-    end else begin
-      upper_write_q <= lower_write;
-    end
-  end
-
-  assign write_buf   = upper_write_q ? upper_buf_q : fill_buf_q;
-  assign write_chunk = upper_write_q ? upper_chunk_q : side.index[5:4];
-  assign write_pair  = upper_write_q ? upper_pair_q : side.index[3:1];
-
-  always_comb begin
-    for (int entry = 0; entry < NUM_BANKS; entry++) begin
-      if (upper_write_q) begin
-        write_words[entry] = {upper_odd_q[entry], even_scores_q[NUM_BANKS+entry]};
-      end else begin
-        write_words[entry] = {result_word[entry], even_scores_q[entry]};
-      end
-    end
-  end
-
-  assign bank_wdata = (write_words << (64 * write_pair)) |
-      (write_words >> (64 * (NUM_BANKS - 32'(write_pair))));
-
-  always_ff @(posedge clk) begin
-    if (chunk_read) begin
-      read_rotate_q <= chunk_entry[BANK_W-1:0];
-    end
-  end
-
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic [BANK_W-1:0] write_entry;  // entry inside the written half
-
-    assign write_entry = BANK_W'(bank) - write_pair;
-
-    cit_ram_1r1w #(
-        .DEPTH(SCORE_DEPTH),
-        .WIDTH($bits(pair_word_t))
-    ) u_score_ram (
-        .clk(clk),
-        .re(chunk_read),
-        .raddr({run_buf, chunk_index, chunk_entry}),
-        .rdata(bank_rdata[bank]),
-        .we(lower_write || upper_write_q),
-        .waddr({write_buf, write_chunk, upper_write_q, write_entry}),
-        .wdata(bank_wdata[bank])
-    );
-  end
-
-  // Key pair p of the chunk comes from bank (e + p) mod 8.
-  assign chunk_scores = chunk_word_t'({bank_rdata, bank_rdata} >> (64 * read_rotate_q));
+  // Entry e of key pair p of a chunk sits in bank (e + p) mod 8 at {buffer, chunk, e}. The late
+  // write of entries 8..15 comes ahead of the first read of the buffer.
+  cit_pair_bank #(
+      .GROUP_W(SCORE_BUF_W + CHUNK_W)
+  ) u_pairs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_valid (qk_beat),
+      .fill_odd   (side.index[0]),
+      .fill_group ({fill_buf_q, side.index[5:4]}),
+      .fill_pair  (side.index[3:1]),
+      .fill_values(result_word),
+      .read_valid (chunk_read),
+      .read_group ({run_buf, chunk_index}),
+      .read_slot  (chunk_entry),
+      .read_values(chunk_scores)
+  );
 
 endmodule

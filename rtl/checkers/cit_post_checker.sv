@@ -51,11 +51,11 @@ module cit_post_checker
     input logic [3:0]   out_push_beats,
     input logic         out_push_last,
     input logic         bank_read,
-    input logic [6:0]   bank_raddr,
+    input logic [2:0]   bank_read_group,
+    input logic         bank_read_half,  // upper slots 8..15
     input logic         bank_lower_write,
     input logic         bank_upper_write,
-    input logic         bank_write_buffer,
-    input logic [1:0]   bank_write_quarter,
+    input logic [2:0]   bank_write_group,
     input logic         inverse_read,
     input logic [2:0]   inverse_row,
     input logic [3:0]   inverse_rows_done
@@ -114,7 +114,7 @@ module cit_post_checker
   a_bank_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       bank_read && (bank_lower_write || bank_upper_write) |->
-      bank_raddr != {bank_write_buffer, bank_upper_write, bank_raddr[4:2], bank_write_quarter})
+      {bank_read_group, bank_read_half} != {bank_write_group, bank_upper_write})
   else $error("row-group buffer read of the word being written");
 
   // The scale pass writes the inverses of a buffer row by row, so a code beat that reads a
@@ -360,11 +360,11 @@ bind cit_post cit_post_checker u_post_checker (
     .out_push_beats       (header_pipe[NORM_STAGES].beats),
     .out_push_last        (header_pipe[NORM_STAGES].last),
     .bank_read            (drain_read),
-    .bank_raddr           (drain_raddr),
-    .bank_lower_write     (lower_write),
-    .bank_upper_write     (upper_write_q),
-    .bank_write_buffer    (write_buffer),
-    .bank_write_quarter   (write_quarter),
+    .bank_read_group      (drain_read_group),
+    .bank_read_half       (drain_read_slot[3]),
+    .bank_lower_write     (u_rows.lower_write),
+    .bank_upper_write     (u_rows.upper_write_q),
+    .bank_write_group     (u_rows.write_group),
     .inverse_read         (inverse_read),
     .inverse_row          (inverse_row),
     .inverse_rows_done    (scale_rows_done[inverse_buffer])

@@ -271,9 +271,9 @@ bind cit_rfu cit_rfu_checker u_cit_rfu_checker (
     .full_q(full),
     .score_read(chunk_read),
     .score_read_buf(run_buf_q),
-    .score_lower_write(u_scores.lower_write),
-    .score_upper_write(u_scores.upper_write_q),
-    .score_write_buf(u_scores.write_buf),
+    .score_lower_write(u_scores.u_pairs.lower_write),
+    .score_upper_write(u_scores.u_pairs.upper_write_q),
+    .score_write_buf(u_scores.u_pairs.write_group[2]),  // buffer bit of {buffer, chunk}
     .rfu_sas_score_credit(rfu_sas_score_credit),
     .m_write(m_write),
     .m_wdata(m_wdata),

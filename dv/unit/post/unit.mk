@@ -11,6 +11,7 @@ POST_RTL := \
 	$(POST_ROOT)/rtl/cit_fp32_add.sv \
 	$(POST_ROOT)/rtl/cit_recip.sv \
 	$(POST_ROOT)/rtl/cit_ram_1r1w.sv \
+	$(POST_ROOT)/rtl/cit_pair_bank.sv \
 	$(POST_ROOT)/rtl/cit_fifo.sv \
 	$(POST_ROOT)/rtl/cit_post_walk.sv \
 	$(POST_ROOT)/rtl/cit_post_recip.sv \

@@ -10,6 +10,7 @@ RFU_RTL := \
 	$(RFU_ROOT)/rtl/cit_fp32_mul.sv \
 	$(RFU_ROOT)/rtl/cit_fp32_add.sv \
 	$(RFU_ROOT)/rtl/cit_ram_1r1w.sv \
+	$(RFU_ROOT)/rtl/cit_pair_bank.sv \
 	$(RFU_ROOT)/rtl/cit_rfu_rfe.sv \
 	$(RFU_ROOT)/rtl/cit_rfu_rowsum.sv \
 	$(RFU_ROOT)/rtl/cit_rfu_scores.sv \
