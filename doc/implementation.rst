@@ -1900,10 +1900,18 @@ be written together and read together. They hold one value of an even key
   of 16 keys from the eight banks and rotates the words by ``e mod 8``.
 * Post: bank word = value ``s = 2 * row + half`` at lanes ``2j`` and
   ``2j + 1``. Slot ``s`` of lane pair ``p`` of a quarter sits in bank
-  ``(s + p) mod 8`` at address ``{buffer, s, quarter}``. Slots 0 to 7 (rows 0
+  ``(s + p) mod 8`` at address ``{buffer, quarter, s}``. Slots 0 to 7 (rows 0
   to 3) are written with the odd lane and slots 8 to 15 in the next cycle.
   An output beat reads one slot of 16 lanes and rotates the words by
   ``s mod 8``.
+
+Both buffers are instances of ``cit_pair_bank`` (``u_scores.u_pairs`` in the
+RFU, ``u_rows`` in Post). It holds the even beat, steers the two writes,
+rotates the read and has the eight banks. The user gives a word group
+(``{buffer, chunk}`` or ``{buffer, quarter}``), the index pair and its odd
+bit on the write side, and a group and a slot on the read side, and the
+module forms the addresses above. The values come out rotated in the cycle
+after the read, together with the RAM data.
 
 Each buffer maps onto eight ``fakeregfile_128x64`` (128 words of 64 bits,
 8,192 bits each), the whole 64 Kbit of two row groups. The read latency
