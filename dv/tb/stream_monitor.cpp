@@ -63,9 +63,11 @@ void StreamMonitor::reset() {
   drains.clear();
   slot_adds.clear();
   kv_held_.clear();
+  kv_busy_.clear();
+  unit_releases_.clear();
   fetched_.clear();
-  kv_slots_held = kv_slots_held_peak = unread_posts_peak = 0;
-  adds_on_unread_slots = adds_waited = kv_refetches = refetches_while_posted = 0;
+  kv_slots_held = kv_slots_held_peak = kv_slots_busy = kv_slots_busy_peak = unread_posts_peak = 0;
+  adds_on_unread_slots = adds_waited = kv_refetches = refetches_while_posted = kv_evictions = 0;
   for (unsigned tag = 0; tag < 4; ++tag) {
     last_add_[tag] = UINT64_MAX;
     tag_free_[tag] = false;
@@ -138,6 +140,7 @@ void StreamMonitor::on_work(int tag, int kind, bool d128, int stage_slot, unsign
   if (kind != kKindQ && dest_slot >= static_cast<int>(kFirstKvSlot) && !kv_held_[dest_slot]) {
     kv_held_[dest_slot] = true;
     kv_slots_held_peak = std::max(kv_slots_held_peak, ++kv_slots_held);
+    update_busy(dest_slot);
   }
 
   // A drain can drop a work item before its read is issued or before all of its beats land. The
@@ -275,6 +278,15 @@ void StreamMonitor::complete(PendingWork& work) {
       if (token >= 0) {
         first = token;
         break;
+      }
+    }
+    // Releases of the unit's slots before this fetch were evictions, because a unit's entries retire
+    // only at its end
+    if (work.content.job_sequence != UINT64_MAX && rows.head >= 0) {
+      auto released = unit_releases_.find({work.content.job_sequence, static_cast<uint64_t>(rows.head)});
+      if (released != unit_releases_.end()) {
+        kv_evictions += released->second;
+        unit_releases_.erase(released);
       }
     }
     if (first >= 0 && work.content.job_sequence != UINT64_MAX) {
@@ -557,6 +569,7 @@ void StreamMonitor::on_slot_add(int slot, int gen, unsigned count, unsigned wait
 void StreamMonitor::on_slot_dec(int slot, int gen) {
   auto entry = slot_counts_.find(slot);
   if (entry != slot_counts_.end() && entry->second.gen == gen && entry->second.unread) --entry->second.unread;
+  update_busy(slot);
 }
 
 void StreamMonitor::on_slot_release(int slot, int gen) {
@@ -565,6 +578,27 @@ void StreamMonitor::on_slot_release(int slot, int gen) {
   if (held != kv_held_.end() && held->second) {
     held->second = false;
     --kv_slots_held;
+    auto tile = k_slots_.find(slot);
+    if (tile != k_slots_.end() && tile->second.job_sequence != UINT64_MAX && tile->second.lane[0].head >= 0) {
+      ++unit_releases_[{tile->second.job_sequence, static_cast<uint64_t>(tile->second.lane[0].head)}];
+    }
+  }
+  update_busy(slot);
+}
+
+// A KV slot is busy from its first work item until it is released and its count is back to zero
+void StreamMonitor::update_busy(int slot) {
+  if (slot < static_cast<int>(kFirstKvSlot)) return;
+  auto count = slot_counts_.find(slot);
+  const bool unread = count != slot_counts_.end() && count->second.unread;
+  const bool busy = kv_held_[slot] || unread;
+  bool& was = kv_busy_[slot];
+  if (busy == was) return;
+  was = busy;
+  if (busy) {
+    kv_slots_busy_peak = std::max(kv_slots_busy_peak, ++kv_slots_busy);
+  } else {
+    --kv_slots_busy;
   }
 }
 

@@ -115,6 +115,9 @@ class StreamMonitor {
   // KV slot use since the last reset
   unsigned kv_slots_held = 0;          // named by a work item and not released
   unsigned kv_slots_held_peak = 0;
+  unsigned kv_slots_busy = 0;          // held, or released with posts that no core has read yet
+  unsigned kv_slots_busy_peak = 0;
+  uint64_t kv_evictions = 0;           // released while their unit still fetched tiles after the release
   uint64_t adds_on_unread_slots = 0;   // adds on a KV slot with posts that no core has read yet
   unsigned unread_posts_peak = 0;      // most posts of one KV slot added and not yet read
   uint64_t adds_waited = 0;            // adds on Q or KV slots that the slot port kept waiting
@@ -190,6 +193,7 @@ class StreamMonitor {
   void check_drain(int tag, const char* what, bool offered_before_drain = false);
   void check_drain_post(int core, int tag, int slot, int gen);
   void note_event(int tag);
+  void update_busy(int slot);
   DrainRecord* drain_of(int tag);
   void report_quantizer(const Job& job) const;
   uint64_t cycle() const;
@@ -207,6 +211,8 @@ class StreamMonitor {
   std::map<int, SlotCount> drain_counts_[4];     // open counts when the tag's drain began
   std::map<int, int> slot_tag_;                  // Q and KV slots, tag of their last work item
   std::map<int, bool> kv_held_;                  // by KV slot
+  std::map<int, bool> kv_busy_;                  // by KV slot
+  std::map<std::array<uint64_t, 2>, unsigned> unit_releases_;  // job and unit, releases before its next K item
   std::map<std::array<uint64_t, 3>, int> fetched_;  // job, head and first token of a K tile, to its slot
   uint64_t last_add_[4] = {UINT64_MAX, UINT64_MAX, UINT64_MAX, UINT64_MAX};
   size_t drain_index_[4] = {0, 0, 0, 0};         // record of the tag's current drain

@@ -319,11 +319,12 @@ bool windowed_built(Harness& h, const std::vector<Job*>& jobs) {
 
 void report_slots(const Harness& h) {
   const StreamMonitor& m = h.stream_monitor;
-  std::printf("[slots] %u of %u KV slots held at most, %llu adds on a KV slot whose earlier posts were not all read, "
-              "at most %u posts of one slot unread, %llu of %zu adds kept waiting by the slot port, %llu tiles fetched "
-              "again (%llu while the earlier copy had posts queued)\n",
-              m.kv_slots_held_peak, kNumKvSlots, static_cast<unsigned long long>(m.adds_on_unread_slots),
-              m.unread_posts_peak, static_cast<unsigned long long>(m.adds_waited), m.slot_adds.size(),
+  std::printf("[slots] %u of %u KV slots held at most, %u held or unread, %llu released by eviction, %llu adds on a KV "
+              "slot whose earlier posts were not all read, at most %u posts of one slot unread, %llu of %zu adds kept "
+              "waiting by the slot port, %llu tiles fetched again (%llu while the earlier copy had posts queued)\n",
+              m.kv_slots_held_peak, kNumKvSlots, m.kv_slots_busy_peak, static_cast<unsigned long long>(m.kv_evictions),
+              static_cast<unsigned long long>(m.adds_on_unread_slots), m.unread_posts_peak,
+              static_cast<unsigned long long>(m.adds_waited), m.slot_adds.size(),
               static_cast<unsigned long long>(m.kv_refetches), static_cast<unsigned long long>(m.refetches_while_posted));
 }
 
