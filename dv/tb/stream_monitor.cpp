@@ -67,7 +67,7 @@ void StreamMonitor::reset() {
   unit_releases_.clear();
   fetched_.clear();
   kv_slots_held = kv_slots_held_peak = kv_slots_busy = kv_slots_busy_peak = unread_posts_peak = 0;
-  adds_on_unread_slots = adds_waited = kv_refetches = refetches_while_posted = kv_evictions = 0;
+  adds_on_unread_slots = adds_waited = kv_refetches = refetches_while_posted = kv_unit_releases = 0;
   for (unsigned tag = 0; tag < 4; ++tag) {
     last_add_[tag] = UINT64_MAX;
     tag_free_[tag] = false;
@@ -280,12 +280,11 @@ void StreamMonitor::complete(PendingWork& work) {
         break;
       }
     }
-    // Releases of the unit's slots before this fetch were evictions, because a unit's entries retire
-    // only at its end
+    // Releases of the unit's slots ahead of this fetch came before the end of the unit
     if (work.content.job_sequence != UINT64_MAX && rows.head >= 0) {
       auto released = unit_releases_.find({work.content.job_sequence, static_cast<uint64_t>(rows.head)});
       if (released != unit_releases_.end()) {
-        kv_evictions += released->second;
+        kv_unit_releases += released->second;
         unit_releases_.erase(released);
       }
     }

@@ -117,7 +117,7 @@ class StreamMonitor {
   unsigned kv_slots_held_peak = 0;
   unsigned kv_slots_busy = 0;          // held, or released with posts that no core has read yet
   unsigned kv_slots_busy_peak = 0;
-  uint64_t kv_evictions = 0;           // released while their unit still fetched tiles after the release
+  uint64_t kv_unit_releases = 0;       // released before a later K item of their job and unit
   uint64_t adds_on_unread_slots = 0;   // adds on a KV slot with posts that no core has read yet
   unsigned unread_posts_peak = 0;      // most posts of one KV slot added and not yet read
   uint64_t adds_waited = 0;            // adds on Q or KV slots that the slot port kept waiting

@@ -319,24 +319,30 @@ bool windowed_built(Harness& h, const std::vector<Job*>& jobs) {
 
 void report_slots(const Harness& h) {
   const StreamMonitor& m = h.stream_monitor;
-  std::printf("[slots] %u of %u KV slots held at most, %u held or unread, %llu released by eviction, %llu adds on a KV "
-              "slot whose earlier posts were not all read, at most %u posts of one slot unread, %llu of %zu adds kept "
+  std::printf("[slots] %u of %u KV slots held at most, %u held or unread, %llu released before the end of their unit, "
+              "%llu adds on a KV slot whose earlier posts were not all read, at most %u posts of one slot unread, %llu of %zu adds kept "
               "waiting by the slot port, %llu tiles fetched again (%llu while the earlier copy had posts queued)\n",
-              m.kv_slots_held_peak, kNumKvSlots, m.kv_slots_busy_peak, static_cast<unsigned long long>(m.kv_evictions),
+              m.kv_slots_held_peak, kNumKvSlots, m.kv_slots_busy_peak, static_cast<unsigned long long>(m.kv_unit_releases),
               static_cast<unsigned long long>(m.adds_on_unread_slots), m.unread_posts_peak,
               static_cast<unsigned long long>(m.adds_waited), m.slot_adds.size(),
               static_cast<unsigned long long>(m.kv_refetches), static_cast<unsigned long long>(m.refetches_while_posted));
 }
 
-// Hits on tiles whose earlier posts are not yet read: a line of (1,8,8) tiles along T with windows
-// of 2 and 3 tiles and groups of 8 query tiles, so the last tiles of one group's box open the next
-// group's box one or two visits later, while the cores still copy them for their earlier posts
+// Hits on tiles whose earlier posts are not yet read, on lines of (1,8,8) tiles along T. With windows
+// of 2 and 3 tiles and groups of 8 query tiles, the last tiles of one group's box open the next
+// group's box one or two visits later, but the cores have read them by then, because the next
+// group's query blocks are quantized first. With windows of 5 and 6 tiles and groups clipped to 4
+// query tiles, consecutive boxes share 5 to 7 tiles, each served to both halves of two cores, so the
+// hits run ahead of the cores. A shared tile is posted to at most two cores per group, so a hit fits
+// beside two earlier posts in the slot count.
 void test_window_queued_hits(Harness& h) {
   start(h);
   window_setup(h);
   std::vector<Job*> jobs;
   jobs.push_back(&submit_window(h, {1, 128, 64, window_shape({24, 8, 8}, {0, 3}, {2, 1, 1}, {3, 0})}));
   jobs.push_back(&submit_window(h, {2, 64, 32, window_shape({16, 8, 8}, {0, 3}, {3, 1, 1}, {3, 0})}));
+  jobs.push_back(&submit_window(h, {1, 128, 64, window_shape({16, 8, 8}, {0, 3}, {6, 1, 1}, {2, 1})}));
+  jobs.push_back(&submit_window(h, {2, 64, 32, window_shape({16, 8, 8}, {0, 3}, {5, 1, 1}, {2, 1})}));
   finish_jobs(h, 2'000'000);
   if (!windowed_built(h, jobs)) return;
   finish_window(h, 1000);
@@ -346,9 +352,10 @@ void test_window_queued_hits(Harness& h) {
   }
 }
 
-// Reuse beyond the KV slots: 3x3x6 tiles of (4,4,4) with a window of (2,2,2), so a group's union
-// box is 24 tiles and the residency fills every KV slot over the groups. Optimal replacement then
-// evicts tiles that a later group visits again.
+// Reuse beyond the residency: 3x3x6 tiles of (4,4,4) with a window of (2,2,2), so a group's union
+// box is 24 tiles and the misses over the groups fill every residency entry. Optimal replacement then
+// evicts tiles that a later group visits again, and the misses after an eviction take the KV reserve
+// while the cores still read the victims.
 void test_window_reuse(Harness& h) {
   start(h);
   window_setup(h);
@@ -368,8 +375,10 @@ void test_window_reuse(Harness& h) {
   report_slots(h);
   const StreamMonitor& m = h.stream_monitor;
   if (m.present) {
-    if (m.kv_slots_held_peak != kNumKvSlots) h.fail("the job never held every KV slot");
-    if (m.kv_refetches == 0) h.fail("no evicted tile was fetched again");
+    // A tile fetched again was evicted while still in use, which a miss does only when no residency
+    // entry is free
+    if (m.kv_refetches == 0) h.fail("no evicted tile was fetched again, so the residency never held every entry");
+    if (m.kv_slots_busy_peak != kNumKvSlots) h.fail("the KV reserve was never taken: no cycle had every KV slot held or unread");
   }
 }
 
@@ -389,7 +398,7 @@ void test_window_cover(Harness& h) {
 }
 
 // Aborts of a windowed job with KV fetches in flight: one while the residency still fills, one once
-// every KV slot has been held and misses evict, each followed by a windowed and a dense job
+// every residency entry has been held and misses evict, each followed by a windowed and a dense job
 void test_window_abort_misses(Harness& h) {
   start(h);
   window_setup(h);
@@ -417,25 +426,28 @@ void test_window_abort_misses(Harness& h) {
       }
       return open > 0 && target.pending_reads > 0;
     };
-    // Once every KV slot has been held in the job, each further miss evicts
-    h.stream_monitor.kv_slots_held_peak = h.stream_monitor.kv_slots_held;
+    // Tiles of the job fetched again. Each was evicted while still in use, which a miss does only
+    // when every residency entry is held.
+    const uint64_t refetches_before = h.stream_monitor.kv_refetches;
+    auto refetches = [&] { return h.stream_monitor.kv_refetches - refetches_before; };
     auto ready = [&] {
       if (target.done) return true;
       if (round == 0) return target.last_tile_posts >= 4 && misses_in_flight();
-      return h.stream_monitor.kv_slots_held_peak == kNumKvSlots && misses_in_flight();
+      return refetches() > 0 && misses_in_flight();
     };
     if (!h.wait_for(ready, 3'000'000) || target.done) {
       h.fail("round " + std::to_string(round) + ": the job ended before the abort point");
       continue;
     }
+    if (round == 0 && refetches() > 0) h.fail("round 0: a tile was fetched again before the abort point");
     unsigned open = 0;
     for (const QuantItem& item : h.stream_monitor.quant_items) {
       open += item.job_sequence == target.sequence && item.kind != 0 && item.done_cycle == UINT64_MAX;
     }
     std::printf("  abort at cycle %llu with %u KV items in the quantizer or landing, %u reads of the job outstanding, "
-                "%u KV slots held, %llu tiles fetched again so far\n",
+                "%u KV slots held, %u held or unread, %llu tiles of the job fetched again\n",
                 static_cast<unsigned long long>(h.cycle()), open, target.pending_reads, h.stream_monitor.kv_slots_held,
-                static_cast<unsigned long long>(h.stream_monitor.kv_refetches));
+                h.stream_monitor.kv_slots_busy, static_cast<unsigned long long>(refetches()));
     target.must_abort = true;
     h.abort(target.ring_index);
     jobs.push_back(&submit_window(h, {1, 128, 32, window_shape({4, 8, 16}, {1, 2}, {2, 1, 2}, {0, 1})}));
