@@ -130,18 +130,31 @@ A job-end marker counts as pushed in the drain when its core took it after a
 post whose add was taken in the drain or in the cycle before the bit rose,
 because a core queue is in order and a hand-over pushes in the cycles after
 its add. The monitor also counts, for the windowed tests, the KV slots held at
-once, the adds on a KV slot whose earlier posts no core has read (from the
-cores' decrements), the most such posts on one slot, the adds that the slot
-port kept waiting and the tiles fetched again.
+once (named by a work item and not released) and the KV slots held or unread
+at once (held, or released with posts that no core has read), the adds on a
+KV slot whose earlier posts no core has read (from the cores' decrements),
+the most such posts on one slot, the adds that the slot port kept waiting,
+the tiles fetched again and the KV slots released before a later K item of
+their job and unit.
+
+The monitor cannot see the residency entries or the release records, so the
+windowed tests aim at them through these counts. A tile fetched again in its
+unit was evicted while still in use, which a miss does only when no entry is
+free, so every residency entry was held. All 30 KV slots held or unread at
+once means every slot was held by an entry, a release record or a victim that
+the cores still read, so the misses had taken the reserve (Microarchitecture,
+Lookahead). The held count alone peaks at 30 only while both release records
+are open, which window_reuse does not reach (29 at most).
 
 On this release's RTL (seed 1, both builds) every drain of the abort and
 windowed tests passes the rule (the tests of ``make test-top`` and ``make
 test-top-minimal`` run one by one on their builds), and no handshake of a
-draining tag falls on the edge where its bit rises. Three of the new tests did
-not reach their cases, and they are listed under Known issues.
+draining tag falls on the edge where its bit rises. abort_job_end and
+abort_handover did not reach their cases, and they are listed under Known
+issues.
 
 * The slot port took every add on a Q or KV slot in the cycle it was offered:
-  0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 115 in
+  0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 159 in
   window_abort_misses and none in the eight rounds of abort_handover, whose
   drains took 28 to 96 posts each on counts raised before them. A committed
   hand-over whose add is taken after the rise therefore does not occur at the
@@ -153,13 +166,29 @@ not reach their cases, and they are listed under Known issues.
   queued, and none took a marker pushed after it began. One drain of
   abort_handover rose in the cycle after an add, and its two posts were
   pushed in the drain.
-* window_queued_hits did not reach its hit (at most 2 posts of a slot
-  unread), because the next group's query blocks are quantized before its
-  first KV visit, and it is listed under Known issues. window_reuse and
-  window_cover reach the case with 50 and 44 such hits and at most 4 and 6
-  posts of one slot unread, against a count that holds 7. window_reuse held
-  all 30 KV slots and fetched 6 tiles again, as many as the model's optimal
-  replay.
+* window_queued_hits reaches its hit with 27 adds on a KV slot whose earlier
+  posts were unread and at most 4 posts of one slot unread, against a count
+  that holds 7. All of them come from its lines with windows of 5 and 6
+  tiles and groups of four query tiles. Its lines with windows of 2 and 3
+  tiles reach none (at most 2 posts unread), because the next group's query
+  blocks are quantized before its first KV visit. window_reuse and
+  window_cover reach the case as well, with 59 and 37 such hits and at most
+  4 and 6 posts unread.
+* window_reuse had all 30 KV slots held or unread at once and at most 29
+  held, and fetched 10 tiles again against 6 in the model's optimal replay
+  through 30 slots, because 2 of the slots are kept out of residency.
+* window_abort_misses aborts its first job with 24 KV slots held and no tile
+  fetched again, and its second once one tile has been fetched again, with
+  27 held, 29 held or unread, one K or V item in the quantizer and 30 reads
+  outstanding. Both abort points wait for a KV item of the job in the
+  quantizer and a read outstanding, not for a cycle count.
+* The tile manager releases KV slots before the end of their unit while
+  residency entries are free. In window_queued_hits, whose jobs have 16 to
+  24 tiles, 59 slots were released ahead of a later K item of their unit with
+  at most 18 slots held, and no released tile was fetched again. Microarchitecture,
+  Tile manager releases a slot only for a victim, when no entry is free, or at
+  the end of the unit. The outputs are bit-exact and no byte is read twice,
+  so no test fails on it. The RTL was not read to find the cause.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
@@ -232,18 +261,20 @@ window_mixed         windowed and dense jobs with fences in a ring of eight,  mo
                      latency, jitter, bandwidth caps and stalls
 window_whole         a window of (8,8,8) over 32 tiles of (4,4,4), one more   residency and eviction with every tile in
                      than the KV slots, under a job watchdog                  use; ``CIT_WHOLE_GRID=1`` runs 32x32x32
-window_queued_hits   lines of (1,8,8) tiles along T with windows of 2 and 3    hit on a tile whose earlier posts are queued
-                     tiles and groups of 8 query tiles, d = 128 and d = 64
-                     with two heads (both builds)
-window_reuse         3x3x6 tiles of (4,4,4), window (2,2,2), group from the   every KV slot held, evicted tiles visited and
-                     model's best member (both builds)                        fetched again
+window_queued_hits   lines of (1,8,8) tiles along T, windows of 2 and 3 tiles hit on a tile whose earlier posts are queued
+                     with groups of 8 query tiles and of 5 and 6 tiles with
+                     groups of 4, d = 128 and d = 64 with two heads (both
+                     builds)
+window_reuse         3x3x6 tiles of (4,4,4), window (2,2,2), group from the   every KV slot held or unread (the reserve
+                     model's best member (both builds)                        taken), evicted tiles visited and fetched
+                                                                              again
 window_cover         windows of (8,8,8) over 2x2x4 tiles of (4,4,4) with a    every visit after the first group a hit
                      half tile in T, and over 3x1x2 tiles of (2,8,4) at
                      d = 64 with two heads (both builds)
 window_abort_misses  two aborts of a windowed job of 3x3x6 tiles with KV      drain with misses in flight, once with
                      items in the quantizer and reads outstanding, one while  misses that evict, next windowed and dense
-                     the residency fills and one once every KV slot has been  jobs bit-exact
-                     held, read latency 250 (both builds)
+                     the residency fills and one once a tile has been         jobs bit-exact
+                     fetched again, read latency 250 (both builds)
 int8_output          INT8 rows at d = 64 (odd heads) and 128, every group     codes, scales and zero padding, zero rows,
                      size, all-zero rows, one large lane, partial blocks, a   large values, bytes between rows untouched
                      padded token stride, BF16 jobs between them

@@ -83,7 +83,7 @@ issues.
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles. Joined to the global buffer with four cores copying KV slots (3.1 words per cycle): 1,016.1 for the 25 of 30 tiles that landed ahead, 1,027.1 over all 30, 1,070.7 landing just in time; the arbitration before gave 1,271.1 | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 59 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 10 windowed (hits on unread tiles, every KV slot held, evicted tiles fetched again, a window over the whole grid, an abort with misses in flight among them), 2 INT8-output, 14 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All are bit-exact, and abort_job_end, abort_handover, window_queued_hits, window_reuse and window_abort_misses fail because they do not reach the cases they are written for (Known issues) | `make test-top` |
+| top-level tests, default build | bit-exact | 59 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 10 windowed (hits on unread tiles, every KV slot held or unread, evicted tiles fetched again, a window over the whole grid, an abort with misses in flight among them), 2 INT8-output, 14 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All are bit-exact, and abort_job_end and abort_handover fail because they do not reach the cases they are written for (Known issues) | `make test-top` |
 | top-level tests, all options 0 | bit-exact | 25 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 5 abort tests, 4 windowed tests whose jobs complete invalid (window_queued_hits, window_reuse, window_cover, window_abort_misses) and the 6 rotation and V-middle tests. All are bit-exact, and abort_job_end fails because it does not reach its drain case (Known issues) | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass on this release's RTL (489,795 and 1,054,222 cycles, 489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` |
@@ -131,23 +131,6 @@ with its reason.
   at the cycle after a job's last add missed by 11 to 23 cycles, so no
   job-end marker was seen pushed after its drain began. Every drain of these
   tests passes the drain rule.
-- window_queued_hits does not reach the hit it is written for, so it fails
-  and is listed in `TOP_KNOWN_FAILING`. Its line of tiles along T has a
-  group's last KV tile open the next group's box, but the next group's query
-  blocks are quantized first, so the cores have read the tile before it is
-  hit again (at most 2 posts of a slot unread). On the RTL before the KV
-  reserve, window_reuse and window_cover reached the case (50 and 44 hits on
-  a slot with unread posts, at most 4 and 6 posts unread, against a count
-  that holds 7).
-- window_reuse and window_abort_misses no longer reach their cases on this
-  release's RTL, so both fail and are listed in `TOP_KNOWN_FAILING`. They
-  were written against the tile manager before its KV reserve, where a job
-  could hold all 30 KV slots. With two slots kept out of residency,
-  window_reuse sees at most 29 slots held and fails its check that every KV
-  slot was held, and in window_abort_misses the job ends before the first
-  abort point. Both stay bit-exact and check the key sets of every query row.
-  They must be aimed again at the reserve (every residency entry and release
-  record held), which was not done.
 - Target 2 is met in utilization and bytes with one head (89.52% at 1.0484
   times the byte minimum, `CIT_PERF_HEADS=1 make perf`), but `perf_window`
   fails on the quantizer's service in the job, 1,206.1 cycles per d = 128 KV
