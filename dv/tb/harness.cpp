@@ -275,16 +275,23 @@ void Harness::assert_reset(unsigned cycles) {
 
 // AXI4-LITE DRIVER
 void Harness::reg_write(uint32_t offset, uint32_t data, uint32_t strobe) {
+  // Address and data start on independent random cycles
+  const unsigned aw_delay = random() % 3, w_delay = random() % 3;
+  write_register(offset, data, strobe, aw_delay, w_delay);
+}
+
+void Harness::reg_write_prompt(uint32_t offset, uint32_t data) { write_register(offset, data, 0xF, 0, 0); }
+
+void Harness::write_register(uint32_t offset, uint32_t data, uint32_t strobe, unsigned aw_delay, unsigned w_delay) {
   axil_addr_ = offset;
   axil_wdata_ = data;
   axil_wstrb_ = strobe;
   axil_aw_done_ = axil_w_done_ = axil_b_done_ = false;
 
-  // Address and data start on independent random cycles
-  unsigned aw_delay = random() % 3, w_delay = random() % 3;
   for (uint64_t wait = 0; !(axil_aw_done_ && axil_w_done_); ++wait) {
     axil_aw_ = wait >= aw_delay;
     axil_w_ = wait >= w_delay;
+    reg_write_cycle = cycle_;
     tick();
     if (wait > 1000) {
       fail("AXI4-Lite write to 0x" + std::to_string(offset) + " not accepted");

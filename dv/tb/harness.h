@@ -109,6 +109,9 @@ class Harness {
 
   // AXI4-LITE
   void reg_write(uint32_t offset, uint32_t data, uint32_t strobe = 0xF);
+  // Address and data both valid from the next edge, for a write that must land in a chosen cycle.
+  // With the block's AWREADY and WREADY high, they are taken at that edge.
+  void reg_write_prompt(uint32_t offset, uint32_t data);
   uint32_t reg_read(uint32_t offset);
   uint64_t reg_read64(uint32_t offset_lo);
   // Starts a read in the very next cycle and returns how many rising edges
@@ -141,6 +144,7 @@ class Harness {
 
   // ABORT
   void abort(unsigned ring_index) { reg_write(kRegAbort, ring_index); }
+  void abort_prompt(unsigned ring_index) { reg_write_prompt(kRegAbort, ring_index); }
 
   // CHECKS
   void fail(const std::string& message);
@@ -156,6 +160,7 @@ class Harness {
   std::mt19937_64 random;
   std::vector<std::unique_ptr<Job>> jobs;
   unsigned axil_stall_percent = 20;
+  uint64_t reg_write_cycle = 0;  // edge that took the last of a write's address and data
   uint64_t watchdog_idle_cycles = 200000;
   uint64_t watchdog_job_cycles = 0;  // a job pending longer than this fails; 0 is off
   uint64_t irq_rise_count = 0;
@@ -169,6 +174,7 @@ class Harness {
 
  private:
   void sample_and_commit();
+  void write_register(uint32_t offset, uint32_t data, uint32_t strobe, unsigned aw_delay, unsigned w_delay);
   void on_write_request(const WriteBurstInfo& info);
   void on_write_beat(const WriteBurstInfo& info, unsigned beat, const uint8_t* data);
   void on_write_response(const WriteBurstInfo& info);

@@ -35,12 +35,12 @@ TOP_FEATURE_TESTS := window_tiles window_244 window_edges window_d64 window_mixe
 	int8_output int8_window \
 	abort_inflight abort_queue abort_start abort_race abort_fence abort_reset abort_window abort_edges \
 	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing abort_job_end abort_handover \
-	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
+	abort_handover_posts rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 TOP_CI_TESTS ?= $(TOP_DENSE_TESTS) $(TOP_FEATURE_TESTS)
 
 # Tests listed in the README's Known issues. They run in CI and their result is printed, but
 # their failure is reported as a known issue instead of failing the target.
-TOP_KNOWN_FAILING ?= abort_job_end abort_handover window_queued_hits window_reuse window_abort_misses
+TOP_KNOWN_FAILING ?= abort_job_end abort_handover abort_handover_posts window_queued_hits window_reuse window_abort_misses
 TOP_LONG_TESTS ?= long_query long_key
 
 MODEL_CLI := $(TOP_BUILD)/cit_cli
@@ -100,7 +100,7 @@ $(PERF_SIM): $(TOP_DEPS)
 TOP_MINIMAL_SIM := $(TOP_BUILD)/obj_minimal/Vcit_top
 TOP_MINIMAL_FLISTS ?= -f $(TOP_ROOT)/rtl/cit_minimal.f -f $(TOP_ROOT)/rtl/checkers.f $(TOP_MONITOR)
 TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options_invalid registers descriptor_fields address_range \
-	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing abort_job_end \
+	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing abort_job_end abort_handover_posts \
 	window_queued_hits window_reuse window_cover window_abort_misses \
 	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 
@@ -141,7 +141,7 @@ $(GENERATOR_CASE): $(TOP_DV_DIR)/scripts/error_bound.py $(TOP_VENV)/.installed
 # a loaded machine distorts less.
 TOP_JOBS ?= 4
 TOP_RUN_FIRST ?= window_edges window_244 window_whole window_mixed lengths abort_landing random_jobs window_tiles \
-	window_reuse window_abort_misses abort_handover abort_job_end window_cover \
+	window_reuse window_abort_misses abort_handover abort_job_end abort_handover_posts window_cover \
 	abort_half_landed window_d64 int8_window generator address_range shapes_d64 shapes_d128 abort_quantizing \
 	abort_quantizing_d64 record_errors abort_race abort_window abort_inflight rotation_d64_odd
 

@@ -666,88 +666,214 @@ std::vector<SlotAdd> adds_of(const Harness& h, const Job& job) {
   return adds;
 }
 
-// Aborts landed one cycle apart around the last slot count add of a job, the add of the hand-over
-// that posts its last KV tile. The add follows the done of the tile's K item by a delay that a run
-// without an abort gives, and the drain bit follows the abort's write by a delay that each step
-// measures for the next. Memory and register accesses make no random stalls here. The write still
-// starts up to two cycles late, and the quantizer shares the global buffer with the cores, so the
-// sweep covers more cycles than the one it aims at. Returns the drains that took a job-end marker
-// pushed after they began.
-unsigned sweep_last_handover(Harness& h, std::vector<Job*>& jobs, const Shape& shape, const Shape& behind,
-                             int first_step, int last_step) {
+// Events of a KV tile's K and V items, and whether the tile's hand-over waits for them. The V item's
+// work starts once its beats have landed and the K item is done, and the hand-over follows its done.
+struct TileEvent {
+  int kind;
+  uint64_t QuantItem::*cycle;
+  const char* name;
+  bool limits;
+};
+const TileEvent kTileEvents[] = {{kItemK, &QuantItem::accept_cycle, "K work", false},
+                                 {kItemK, &QuantItem::ready_cycle, "K landed", false},
+                                 {kItemV, &QuantItem::accept_cycle, "V work", false},
+                                 {kItemV, &QuantItem::ready_cycle, "V landed", true},
+                                 {kItemK, &QuantItem::done_cycle, "K done", true},
+                                 {kItemV, &QuantItem::done_cycle, "V done", true}};
+constexpr size_t kEventCount = std::size(kTileEvents);
+
+// Cycle of an event of one of the job's tiles, UINT64_MAX until it has happened
+uint64_t event_cycle(const Harness& h, const Job& job, unsigned tile, const TileEvent& event) {
+  const long index = find_item(h, job, event.kind, tile);
+  return index < 0 ? UINT64_MAX : h.stream_monitor.quant_items[index].*event.cycle;
+}
+
+// Index among the job's adds of the hand-over of a KV tile: the first add on the tile's KV slot after
+// the done of both of its items, or -1
+long handover_of(const Harness& h, const Job& job, unsigned tile) {
+  const long k = find_item(h, job, kItemK, tile);
+  const long v = find_item(h, job, kItemV, tile);
+  if (k < 0 || v < 0) return -1;
+  const QuantItem& key = h.stream_monitor.quant_items[k];
+  const uint64_t done = std::max(key.done_cycle, h.stream_monitor.quant_items[v].done_cycle);
+  if (done == UINT64_MAX) return -1;
+  const std::vector<SlotAdd> adds = adds_of(h, job);
+  for (size_t index = 0; index < adds.size(); ++index) {
+    if (adds[index].slot == key.dest_slot && adds[index].cycle > done) return static_cast<long>(index);
+  }
+  return -1;
+}
+
+// AIMED ABORTS
+// An abort aimed so that the drain bit rises a chosen number of cycles after the slot count add of a
+// tile's hand-over. The add is predicted as the latest of the events it waits for, each plus the fewest
+// cycles seen from it to the add. A run without an abort gives the first such leads and every step
+// lowers them where it saw fewer. The V item's done comes two cycles ahead of the add, too late for the
+// write, so the abort goes out with the prompt register write once the K item's done and the V item's
+// last beat have been seen. Each step measures the delay from the write to the drain bit for the next.
+// Memory and register accesses make no random stalls here.
+struct HandoverAim {
+  Shape shape;
+  Shape behind;
+  unsigned tile = 0;
+  size_t add_index = 0;
+  int64_t lead[kEventCount] = {};  // fewest cycles seen from each event to the add
+  int64_t abort_delay = 3;         // cycles from the edge that takes the write to the rise, first guess
+};
+
+void quiet_ports(Harness& h) {
   h.axil_stall_percent = 0;
   h.axi.config.ready_stall_percent = 0;
   h.axi.config.valid_stall_percent = 0;
   h.axi.config.latency_jitter = 0;
-  const unsigned tile = (shape.key_length + 63) / 64 - 1;
-
-  Job& reference = submit_abortable(h, shape, "reference for the sweep");
-  jobs.push_back(&reference);
-  jobs.push_back(&submit_abortable(h, behind, "queued behind"));
-  finish_jobs(h, 2'000'000);
-  const std::vector<SlotAdd> reference_adds = adds_of(h, reference);
-  const long reference_k = find_item(h, reference, kItemK, tile);
-  if (reference_adds.empty() || reference_k < 0) {
-    h.fail("reference job has no hand-over of its last tile");
-    return 0;
-  }
-  const SlotAdd& last_add = reference_adds.back();
-  const uint64_t k_done = h.stream_monitor.quant_items[reference_k].done_cycle;
-  const uint64_t to_add = last_add.cycle - k_done;
-  std::printf("  last add (slot %d, count %u) %llu cycles after the done of the K item of tile %u\n", last_add.slot,
-              last_add.count, static_cast<unsigned long long>(to_add), tile);
-
-  uint64_t abort_delay = 5;
-  unsigned reached = 0;
-  for (int step = first_step; step <= last_step; ++step) {
-    Job& target = submit_abortable(h, shape, "to be aborted at its last hand-over");
-    jobs.push_back(&target);
-    jobs.push_back(&submit_abortable(h, behind, "queued behind"));
-    long k = -1;
-    auto done = [&] {
-      k = find_item(h, target, kItemK, tile);
-      return (k >= 0 && h.stream_monitor.quant_items[k].done_cycle != UINT64_MAX) || target.done;
-    };
-    if (!h.wait_for(done, 2'000'000) || target.done) {
-      h.fail("the K item of the last tile never sent its done before the job ended");
-      finish_jobs(h, 2'000'000);
-      continue;
-    }
-    const uint64_t rise = h.stream_monitor.quant_items[k].done_cycle + to_add + step;
-    h.wait_for([&] { return h.cycle() + abort_delay >= rise; }, to_add + 64);
-    const uint64_t written = h.cycle();
-    abort_job(h, target);
-    finish_jobs(h, 2'000'000);
-
-    const DrainRecord* drain = drain_of_job(h, target);
-    if (!drain) {
-      h.fail("no drain for the abort of a running job");
-      continue;
-    }
-    abort_delay = drain->rise_cycle - written;
-    const std::vector<SlotAdd> adds = adds_of(h, target);
-    char where[64] = "before its last add";
-    if (adds.size() == reference_adds.size()) {
-      std::snprintf(where, sizeof where, "%+lld cycles from its last add",
-                    static_cast<long long>(drain->rise_cycle) - static_cast<long long>(adds.back().cycle));
-    }
-    std::printf("  step %+d: drain rose %llu cycles after the abort's write began, %s; %u posts pushed in it, "
-                "%u job ends (%u pushed in it), %u adds offered before it and taken in it\n",
-                step, static_cast<unsigned long long>(abort_delay), where, drain->late_posts, drain->job_ends,
-                drain->job_ends_pushed, drain->committed_adds);
-    reached += drain->job_ends_pushed > 0;
-  }
-  return reached;
 }
 
-// A drain that rises while the last hand-over of a job pushes its posts, so the job-end marker
-// behind them is pushed in the drain (Microarchitecture, Tile manager)
+void print_leads(const Harness& h, const Job& job, unsigned tile, uint64_t add) {
+  std::printf("   ");
+  for (size_t e = 0; e < kEventCount; ++e) {
+    std::printf("%s %s %lld", e ? "," : "", kTileEvents[e].name,
+                static_cast<long long>(add) - static_cast<long long>(event_cycle(h, job, tile, kTileEvents[e])));
+  }
+  std::printf("\n");
+}
+
+bool time_handover(Harness& h, std::vector<Job*>& jobs, HandoverAim& aim) {
+  Job& reference = submit_abortable(h, aim.shape, "reference for the aim");
+  jobs.push_back(&reference);
+  jobs.push_back(&submit_abortable(h, aim.behind, "queued behind"));
+  finish_jobs(h, 2'000'000);
+  const long index = handover_of(h, reference, aim.tile);
+  if (index < 0) {
+    h.fail("reference job has no hand-over of tile " + std::to_string(aim.tile));
+    return false;
+  }
+  const std::vector<SlotAdd> adds = adds_of(h, reference);
+  const SlotAdd& add = adds[index];
+  aim.add_index = static_cast<size_t>(index);
+  std::printf("  tile %u: add %ld of %zu (slot %d, count %u), cycles to it from\n", aim.tile, index, adds.size(),
+              add.slot, add.count);
+  print_leads(h, reference, aim.tile, add.cycle);
+  for (size_t e = 0; e < kEventCount; ++e) {
+    aim.lead[e] = static_cast<int64_t>(add.cycle) - static_cast<int64_t>(event_cycle(h, reference, aim.tile, kTileEvents[e]));
+  }
+  return true;
+}
+
+// Submits a target and a job behind it and aborts the target so that its drain bit rises offset + 1
+// cycles after the aimed add. Returns whether the job had a drain, which is copied out.
+bool aimed_abort(Harness& h, std::vector<Job*>& jobs, HandoverAim& aim, int offset, const char* note,
+                 DrainRecord& drain) {
+  Job& target = submit_abortable(h, aim.shape, note);
+  jobs.push_back(&target);
+  jobs.push_back(&submit_abortable(h, aim.behind, "queued behind"));
+
+  // The write is taken at the earliest in the cycle after the last event is seen
+  bool usable[kEventCount];
+  for (size_t e = 0; e < kEventCount; ++e) usable[e] = kTileEvents[e].limits && aim.lead[e] + offset >= aim.abort_delay;
+  int64_t predicted = 0;
+  auto happened = [&] {
+    predicted = 0;
+    for (size_t e = 0; e < kEventCount; ++e) {
+      if (!usable[e]) continue;
+      const uint64_t at = event_cycle(h, target, aim.tile, kTileEvents[e]);
+      if (at == UINT64_MAX) return target.done;
+      predicted = std::max(predicted, static_cast<int64_t>(at) + aim.lead[e]);
+    }
+    return true;
+  };
+  if (!h.wait_for(happened, 2'000'000) || target.done) {
+    h.fail("the items of tile " + std::to_string(aim.tile) + " were not all seen before the job ended");
+    finish_jobs(h, 2'000'000);
+    return false;
+  }
+  const int64_t planned = predicted + offset + 1 - aim.abort_delay;
+  h.wait_for([&] { return static_cast<int64_t>(h.cycle()) >= planned; }, 1'000'000);
+  target.must_abort = true;
+  h.abort_prompt(target.ring_index);
+  const uint64_t taken = h.reg_write_cycle;
+  finish_jobs(h, 2'000'000);
+
+  bool found = false;
+  for (const DrainRecord& record : h.stream_monitor.drains) {
+    if (record.job_sequence != target.sequence) continue;
+    drain = record;
+    found = true;
+  }
+  if (!found) {
+    h.fail("no drain for the abort of a running job");
+    return false;
+  }
+  aim.abort_delay = static_cast<int64_t>(drain.rise_cycle) - static_cast<int64_t>(taken);
+  const std::vector<SlotAdd> adds = adds_of(h, target);
+  char where[48] = "before the add";
+  if (adds.size() > aim.add_index) {
+    const uint64_t add = adds[aim.add_index].cycle;
+    for (size_t e = 0; e < kEventCount; ++e) {
+      const int64_t seen = static_cast<int64_t>(add) - static_cast<int64_t>(event_cycle(h, target, aim.tile, kTileEvents[e]));
+      aim.lead[e] = std::min(aim.lead[e], seen);
+    }
+    std::snprintf(where, sizeof where, "%+lld cycles from the add",
+                  static_cast<long long>(drain.rise_cycle) - static_cast<long long>(add));
+  }
+  std::printf("  aim %+d: add predicted at cycle %lld, write taken at %llu (%+lld from the plan), drain rose %lld "
+              "cycles later, %s; %u posts pushed in it, %u job ends (%u pushed in it)\n",
+              offset, static_cast<long long>(predicted), static_cast<unsigned long long>(taken),
+              static_cast<long long>(taken) - static_cast<long long>(planned), static_cast<long long>(aim.abort_delay),
+              where, drain.late_posts, drain.job_ends, drain.job_ends_pushed);
+  if (adds.size() > aim.add_index) print_leads(h, target, aim.tile, adds[aim.add_index].cycle);
+  return true;
+}
+
+// Aim offsets, the cycle after the add first
+const int kAimOffsets[] = {0, -1, 1, 0, -2, 2, 0, -1, 1, 0, -3, 3};
+
+// A drain that rises in the cycle after the add of a job's last hand-over, so the posts of that
+// hand-over and the job-end marker behind them are pushed in the drain (Microarchitecture, Tile
+// manager)
 void test_abort_job_end(Harness& h) {
   start_sweep(h, 120);
+  quiet_ports(h);
   std::vector<Job*> jobs;
-  const unsigned reached = sweep_last_handover(h, jobs, {1, 128, 64, 512, 128}, {1, 64, 32, 128, 128}, -4, 7);
-  std::printf("  %u drains took a job-end marker pushed after they began\n", reached);
+  HandoverAim aim;
+  aim.shape = {1, 128, 64, 512, 128};
+  aim.behind = {1, 64, 32, 128, 128};
+  aim.tile = (aim.shape.key_length + 63) / 64 - 1;
+  if (!time_handover(h, jobs, aim)) return;
+  unsigned reached = 0, late = 0;
+  for (int offset : kAimOffsets) {
+    DrainRecord drain;
+    if (!aimed_abort(h, jobs, aim, offset, "to be aborted at its last hand-over", drain)) continue;
+    late += drain.late_posts > 0;
+    reached += drain.job_ends_pushed > 0;
+  }
+  std::printf("  %zu aims: %u drains had posts pushed in them, %u took a job-end marker pushed after they began\n",
+              std::size(kAimOffsets), late, reached);
   if (!reached) h.fail("no drain took a job-end marker pushed after it began");
+  finish_test(h, jobs, 0);
+}
+
+// A drain that rises in the cycle after the add of a hand-over in the middle of a job, so the
+// committed hand-over pushes its posts in the drain and the cores drop them
+void test_abort_handover_posts(Harness& h) {
+  start_sweep(h, 120);
+  quiet_ports(h);
+  std::vector<Job*> jobs;
+  HandoverAim aim;
+  aim.shape = {1, 64, 32, 128, 512};
+  aim.behind = {1, 128, 32, 128, 128};
+  aim.tile = 3;
+  if (!time_handover(h, jobs, aim)) return;
+  unsigned reached = 0;
+  uint64_t posts = 0;
+  for (size_t step = 0; step < 8; ++step) {
+    DrainRecord drain;
+    if (!aimed_abort(h, jobs, aim, kAimOffsets[step], "to be aborted at a hand-over of tile 3", drain)) continue;
+    reached += drain.late_posts > 0;
+    posts += drain.late_posts;
+  }
+  std::printf("  8 aims: %u drains had a committed hand-over push its posts in them, %llu such posts in all\n",
+              reached, static_cast<unsigned long long>(posts));
+  if (!reached) h.fail("no committed hand-over pushed its posts in a drain");
   finish_test(h, jobs, 0);
 }
 
@@ -827,6 +953,7 @@ void add_abort_tests(TestMap& tests) {
   tests["abort_landing"] = test_abort_landing;
   tests["abort_job_end"] = test_abort_job_end;
   tests["abort_handover"] = test_abort_handover;
+  tests["abort_handover_posts"] = test_abort_handover_posts;
 }
 
 }  // namespace cit
