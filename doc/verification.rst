@@ -134,11 +134,13 @@ once, the adds on a KV slot whose earlier posts no core has read (from the
 cores' decrements), the most such posts on one slot, the adds that the slot
 port kept waiting and the tiles fetched again.
 
-On this release's RTL (seed 1, both builds) every drain of the abort and
-windowed tests passes the rule (the tests of ``make test-top`` and ``make
-test-top-minimal`` run one by one on their builds), and no handshake of a
-draining tag falls on the edge where its bit rises. Three of the new tests did
-not reach their cases, and they are listed under Known issues.
+On this release's RTL (seed 1, both builds) every drain of the windowed tests
+and of the abort tests other than abort_job_end and abort_handover_posts
+passes the rule (the tests of ``make test-top`` and ``make
+test-top-minimal`` run one by one on their builds). Those two tests time the
+abort to the cycle, and there the rule fails whenever the drain bit rises in
+the cycle a hand-over first offers its slot count add. Four of the new tests
+fail, and they are listed under Known issues.
 
 * The slot port took every add on a Q or KV slot in the cycle it was offered:
   0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 115 in
@@ -146,13 +148,25 @@ not reach their cases, and they are listed under Known issues.
   drains took 28 to 96 posts each on counts raised before them. A committed
   hand-over whose add is taken after the rise therefore does not occur at the
   ports of this design, and abort_handover fails on it.
-* In abort_job_end the drains rose 11 to 23 cycles after the job's last add
-  or before it, never in the cycle after it, because the delay from the last
-  K done to that add was shorter in the aborted runs than in the run that
-  timed it. Each of those drains took the four job-end markers already
-  queued, and none took a marker pushed after it began. One drain of
-  abort_handover rose in the cycle after an add, and its two posts were
-  pushed in the drain.
+* abort_job_end and abort_handover_posts predict the add from the K item's
+  done and the V item's last beat. The V item's done comes 2 cycles ahead of
+  the add and the drain bit rises 3 cycles after the edge that takes the
+  abort write, so the V done itself is too late to aim from. In abort_job_end
+  the last add followed the last V beat by at least 805 cycles and the last
+  K done by at least 744, and 4 of the 12 drains rose in the cycle after it.
+  Each of those took the 4 posts of the last hand-over and the 4 job-end
+  markers behind them, pushed in the drain. In abort_handover_posts 3 of the
+  8 drains rose in the cycle after the add of tile 3, and each took the one
+  post of that hand-over pushed in the drain (default build).
+* In both tests the aims one cycle earlier let the drain bit rise in the
+  cycle the hand-over first offered its add (2 drains of abort_job_end, 1 of
+  abort_handover_posts). The slot port took the add at the edge that first
+  showed the bit high, and the cores took its posts 3 to 380 cycles into the
+  drain. Microarchitecture, Tile manager has the drain begin in the cycle the
+  bit rises and a hand-over that has not offered its add by then offer none,
+  so the monitor fails the add and the posts it paid for. The records,
+  outputs and the jobs that follow stay correct. This is taken to be a fault
+  of the tile manager's post stage, which the tests do not work around.
 * window_queued_hits did not reach its hit (at most 2 posts of a slot
   unread), because the next group's query blocks are quantized before its
   first KV visit, and it is listed under Known issues. window_reuse and
@@ -344,11 +358,17 @@ abort_landing        ten aborts of a d = 128 job with Lk = 320, swept from    ab
                      the jobs behind and after it of abort_quantizing (both
                      builds)
 abort_job_end        twelve aborts of a d = 128 job with Lq = 512 and Lk =    job-end marker pushed in a drain
-                     128 (four cores), aimed one cycle apart from 4 cycles
-                     before to 7 after its last slot count add, as timed
-                     from the done of its last K item in a run without an
-                     abort, with no random stalls on the memory and register
-                     ports (both builds)
+                     128 (four cores), four aimed so that the drain bit rises
+                     in the cycle after its last slot count add and eight at
+                     1 to 3 cycles either side of that cycle. The add is
+                     predicted from the done of the last K item and the last
+                     beat of the last V item, and the abort is written
+                     without a start delay, with no random stalls on the
+                     memory and register ports (both builds)
+abort_handover_posts eight aborts of a d = 64 job with Lq = 128 and Lk = 512, posts of a committed hand-over pushed in a
+                     aimed in the same way at the add of the hand-over of     drain
+                     tile 3, three of them at the cycle after it (both
+                     builds)
 abort_handover       up to eight aborts of a windowed job whose window of     slot count add offered before the drain and
                      (8,8,8) covers 2x2x4 tiles of (4,4,4), each at another   taken in it
                      point among its hits, until two drains have taken an
