@@ -157,7 +157,7 @@ fail, and they are listed under Known issues.
   Each of those took the 4 posts of the last hand-over and the 4 job-end
   markers behind them, pushed in the drain. In abort_handover_posts 3 of the
   8 drains rose in the cycle after the add of tile 3, and each took the one
-  post of that hand-over pushed in the drain (default build).
+  post of that hand-over pushed in the drain. Both builds gave these counts.
 * In both tests the aims one cycle earlier let the drain bit rise in the
   cycle the hand-over first offered its add (2 drains of abort_job_end, 1 of
   abort_handover_posts). The slot port took the add at the edge that first
