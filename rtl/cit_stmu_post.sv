@@ -137,6 +137,8 @@ module cit_stmu_post
   logic [NUM_CORES-1:0] queue_push;
   queue_entry_t [NUM_CORES-1:0] queue_push_entry;
   logic targets_ready;
+  logic add_offered_q;
+  logic add_withdrawn;
   logic all_ready;
   logic [1:0] half_valid;
 
@@ -148,8 +150,11 @@ module cit_stmu_post
   assign head_drop = (state_q == POST_IDLE) && head_valid && cmd_unit_drain[head.fetch.tag];
   assign item_start = (state_q == POST_IDLE) && head_valid && !cmd_unit_drain[head.fetch.tag] &&
       (!head_fetched || (done_count_q[head.fetch.tag] >= DONE_W'(2)));
+  // A hand-over is committed once it offers its add. One whose tag starts draining in the
+  // cycle of its first offer offers none, and it leaves like a dropped fetch.
+  assign add_withdrawn = (state_q == POST_ADD) && !add_offered_q && cmd_unit_drain[head.fetch.tag];
   assign head_pop = ((state_q == POST_RELEASE) && op_ready) || (state_q == POST_KEEP) ||
-      head_drop;
+      head_drop || add_withdrawn;
   assign half_valid = head.fetch.head_dim_128 ? 2'b11 : {head.fetch.upper_active, 1'b1};
 
   always_comb begin
@@ -191,18 +196,20 @@ module cit_stmu_post
     end
   end
 
-  assign op_valid = (state_q == POST_ADD) || (state_q == POST_RELEASE);
+  assign op_valid = ((state_q == POST_ADD) && !add_withdrawn) || (state_q == POST_RELEASE);
   assign op.op = (state_q == POST_RELEASE) ? SLOT_OP_RELEASE : SLOT_OP_ADD;
   assign op.slot = head.slot.slot;
   assign op.gen = head.slot.gen;
   assign op.count = head.fetch.is_kv ? REF_W'(head.fetch.cores) : REF_W'(1);
-  assign resid_add_valid = (state_q == POST_ADD) && op_ready && head_keep;
+  assign resid_add_valid = (state_q == POST_ADD) && !add_withdrawn && op_ready && head_keep;
   assign resid_add_entry = head.fetch.entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= POST_IDLE;
+      state_q       <= POST_IDLE;
+      add_offered_q <= 1'b0;
     end else begin
+      add_offered_q <= (state_q == POST_ADD) && op_valid && !op_ready;
       case (state_q)
         POST_IDLE: begin
           if (item_start) begin
@@ -212,7 +219,9 @@ module cit_stmu_post
         // The count is raised before any core sees the post, so no
         // decrement can reach the slot first.
         POST_ADD: begin
-          if (op_ready) begin
+          if (add_withdrawn) begin
+            state_q <= POST_IDLE;
+          end else if (op_ready) begin
             state_q <= POST_PUSH;
           end
         end
