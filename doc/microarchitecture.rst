@@ -299,7 +299,11 @@ its fetches.
   return their decrements.
 * At the end of a unit every resident entry retires. A retiring entry is
   released once all of its posts have been counted, and only then can a miss
-  reuse the entry.
+  reuse the entry. The end of a unit is its unit-end visit at the residency
+  stage. The unit's last fetches (up to about six, in the traversal's output
+  register, the address pipeline, the fetch queue and one fetch waiting for a
+  staging slot) may still be ahead of issue then, so a slot of the unit can be
+  released before its last K and V work is issued.
 * The address pipeline (``cit_stmu_agen``, five stages) computes the tile
   start as ``t * plane stride + h * row stride + w * token stride`` with one
   stage for the products. It also gives the row-0 output address of both

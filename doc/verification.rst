@@ -195,13 +195,17 @@ fail, and they are listed under Known issues.
   27 held, 29 held or unread, one K or V item in the quantizer and 30 reads
   outstanding. Both abort points wait for a KV item of the job in the
   quantizer and a read outstanding, not for a cycle count.
-* The tile manager releases KV slots before the end of their unit while
-  residency entries are free. In window_queued_hits, whose jobs have 16 to
-  24 tiles, 59 slots were released ahead of a later K item of their unit with
-  at most 18 slots held, and no released tile was fetched again. Microarchitecture,
-  Tile manager releases a slot only for a victim, when no entry is free, or at
-  the end of the unit. The outputs are bit-exact and no byte is read twice,
-  so no test fails on it. The RTL was not read to find the cause.
+* The monitor files each KV slot release under the job and head of the K
+  tile in the slot, and counts it as ahead of its unit's end when a later K
+  item of the same job and head is issued after it. In window_queued_hits,
+  whose jobs have 16 to 24 tiles (fewer than the 28 residency entries), 59
+  releases counted so, with at most 18 slots held, and no released tile was
+  fetched again. These are retirements at the end of the unit: the unit ends
+  when its unit-end visit reaches the residency stage, and the unit's last
+  misses can still be on their way to issue then (Microarchitecture, Tile
+  manager). With no eviction in these jobs, every release is a retirement.
+  The monitor sees only the slot port, so it does not tell a retirement from
+  an eviction, and this count is reported and not checked.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
