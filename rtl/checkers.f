@@ -3,6 +3,7 @@ rtl/checkers/cit_dma_checker.sv
 rtl/checkers/cit_dma_rd_checker.sv
 rtl/checkers/cit_dma_wr_checker.sv
 rtl/checkers/cit_fifo_checker.sv
+rtl/checkers/cit_fifo_ram_checker.sv
 rtl/checkers/cit_fmcu_checker.sv
 rtl/checkers/cit_gbuf_checker.sv
 rtl/checkers/cit_hs_checker.sv

@@ -17,6 +17,7 @@ rtl/cit_dma_freelist.sv
 rtl/cit_dma_rd.sv
 rtl/cit_dma_wr.sv
 rtl/cit_fifo.sv
+rtl/cit_fifo_ram.sv
 rtl/cit_fmcu.sv
 rtl/cit_fmcu_dpu.sv
 rtl/cit_fmcu_mid.sv

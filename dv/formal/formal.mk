@@ -11,6 +11,8 @@ FORMAL_RTL := \
 	rtl/cit_pkg.sv \
 	rtl/cit_dma_pkg.sv \
 	rtl/cit_fifo.sv \
+	rtl/cit_ram_1r1w.sv \
+	rtl/cit_fifo_ram.sv \
 	rtl/cit_dma_freelist.sv \
 	rtl/cit_dma_rd.sv \
 	rtl/cit_dma_wr.sv \
@@ -26,6 +28,11 @@ FORMAL_PROOFS := \
 	fifo_depth3 \
 	fifo_depth4 \
 	fifo_depth6 \
+	fifo_ram_depth2 \
+	fifo_ram_depth3 \
+	fifo_ram_depth4 \
+	fifo_ram_depth5 \
+	fifo_ram_depth6 \
 	dma_rd_safety \
 	dma_rd_progress \
 	dma_rd_cover \
@@ -39,6 +46,11 @@ FORMAL_SBY_fifo_depth2       := fifo depth2
 FORMAL_SBY_fifo_depth3       := fifo depth3
 FORMAL_SBY_fifo_depth4       := fifo depth4
 FORMAL_SBY_fifo_depth6       := fifo depth6
+FORMAL_SBY_fifo_ram_depth2   := fifo_ram depth2
+FORMAL_SBY_fifo_ram_depth3   := fifo_ram depth3
+FORMAL_SBY_fifo_ram_depth4   := fifo_ram depth4
+FORMAL_SBY_fifo_ram_depth5   := fifo_ram depth5
+FORMAL_SBY_fifo_ram_depth6   := fifo_ram depth6
 FORMAL_SBY_dma_rd_safety     := dma_rd safety
 FORMAL_SBY_dma_rd_progress   := dma_rd progress
 FORMAL_SBY_dma_rd_cover      := dma_rd cover
