@@ -129,9 +129,10 @@ module cit_kvq_pack
           req: '{addr: pack_address, data: pack_next}
       };
 
-  cit_fifo #(
-      .WIDTH($bits(write_entry_t)),
-      .DEPTH(DEPTH)
+  cit_fifo_ram #(
+      .WIDTH        ($bits(write_entry_t)),
+      .DEPTH        (DEPTH),
+      .FLOP_MAX_BITS(0)
   ) u_write_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -94,9 +94,11 @@ module cit_stmu_post
   logic head_fetched;
   logic head_keep;
 
-  cit_fifo #(
-      .WIDTH($bits(pending_t)),
-      .DEPTH(PENDING_DEPTH)
+  // The queue sits on register-file macros, and its head is a register.
+  cit_fifo_ram #(
+      .WIDTH        ($bits(pending_t)),
+      .DEPTH        (PENDING_DEPTH),
+      .FLOP_MAX_BITS(0)
   ) u_pending_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -12,10 +12,12 @@ KVQ_RTL := \
 	$(KVQ_ROOT)/rtl/cit_recip.sv \
 	$(KVQ_ROOT)/rtl/cit_ram_1r1w.sv \
 	$(KVQ_ROOT)/rtl/cit_fifo.sv \
+	$(KVQ_ROOT)/rtl/cit_fifo_ram.sv \
 	$(KVQ_ROOT)/rtl/cit_kvq_pkg.sv \
 	$(filter-out %/cit_kvq_pkg.sv,$(wildcard $(KVQ_ROOT)/rtl/cit_kvq*.sv)) \
 	$(KVQ_ROOT)/rtl/checkers/cit_hs_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_fifo_checker.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_fifo_ram_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_land_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_rotate_checker.sv
