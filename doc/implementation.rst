@@ -393,11 +393,11 @@ sign-off does:
 * The flow stops on any memory that Yosys infers above
   ``SYNTH_MEMORY_MAX_BITS``, meant to catch a RAM that should have been a
   macro. Every RAM here sits behind a wrapper, so what Yosys still infers is
-  a FIFO or a small store kept as flops. ``syn/syn.mk`` raises the limit to
-  16,384 bits because the write queue of the quantizer's packer
-  (``u_quant.u_pack.u_write_fifo``, 16 x 274 bits) is above the flow's
-  default of 4,096 and the pending posts of the tile manager
-  (``cit_stmu_post``, 32 x 286 bits) are above 8,192. The limit changes no
+  a FIFO or a small store kept as flops. ``syn/syn.mk`` keeps the flow's
+  default of 4,096 bits. It was raised to 16,384 bits while the write queue
+  of the quantizer's packer (16 x 274 bits) and the pending posts of the
+  tile manager (32 x 286 bits) were flop arrays. Both now sit on
+  register-file macros (Area, Queues on macros). The limit changes no
   netlist.
 * Each part netlist is timed alone against the port budget of the SDC, with
   its black boxes left open.

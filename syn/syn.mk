@@ -10,10 +10,8 @@ SYN_DIR    := $(CURDIR)/syn
 
 # The flow stops on any inferred memory above SYNTH_MEMORY_MAX_BITS, to catch a RAM that
 # should have been a macro. Every RAM here sits behind a wrapper, so what Yosys still infers
-# is a FIFO or a small store kept as flops. The write queue of the quantizer's packer
-# (16 x 274 bits) is above the flow's default of 4,096, and the pending posts of the tile
-# manager (32 x 286 bits) above 8,192.
-SYN_MEMORY_MAX_BITS ?= 16384
+# is a FIFO or a small store kept as flops, and the flow's default of 4,096 is kept.
+SYN_MEMORY_MAX_BITS ?= 4096
 SYN_FLIST   = $(FLIST_$(SYN_BUILD))
 SYN_WORK    = $(abspath $(BUILD))/syn/$(UNIT)_$(SYN_BUILD)
 
