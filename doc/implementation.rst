@@ -129,7 +129,9 @@ RAM mapping
 lint and elaboration. Under ``CIT_FAKERAM`` an array of more than 4,096 bits is
 tiled onto macros by depth and width. An array of 4,096 bits or less stays as
 flops in every build, unless its instance lowers the limit (``FLOP_MAX_BITS``
-of ``cit_ram_1r1w``), which only the INT8 inverse table of Post does (Area).
+of ``cit_ram_1r1w``). The INT8 inverse table of Post and the two queues on
+``cit_fifo_ram`` (the pending queue of the tile manager and the packer's
+write queue) set it to 0 (Area).
 
 * Single-port arrays use ``fakeram7_64x256`` up to 64 words and
   ``fakeram7_256x256`` above that.
@@ -199,6 +201,14 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_post_scale``
      - 1 ``fakeregfile_64x64``
+   * - 30 x 286, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_stmu_post`` (``cit_fifo_ram``)
+     - 5 ``fakeregfile_64x64``
+   * - 14 x 274, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_kvq_pack`` (``cit_fifo_ram``)
+     - 5 ``fakeregfile_64x64``
    * - 32 x 256
      - 1r1w
      - ``cit_sas_kvbuf``
@@ -211,7 +221,10 @@ the model, because the macro does not define it.
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
 runs 4,000 cycles of random reads and writes through the netlist and the
 behavioural wrapper in Icarus, with behavioural models of the macros
-(``syn/fakeram_models.v``). Every shape in the table passes. The check fails
+(``syn/fakeram_models.v``). Every shape in the table passes. The shapes
+with ``FLOP_MAX_BITS`` 0 are not in its list. The two queue shapes were put
+through the same Yosys and Icarus steps by hand with ``FLOP_MAX_BITS`` 0,
+and both pass. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
 The shape list of ``make ram-check`` does not yet hold 128 x 64 or the 64 x 32
 instance with its lowered limit. Both were run through the target's Yosys,
@@ -1988,6 +2001,64 @@ arrays below 2 Kbit are listed because they are most of what is left.
      - one factor written per cycle beside a lookup and a whole-word read;
        every tile max compared and updated by each QK beat
      - whole-word reads, 16 read-modify-writes per cycle
+
+Queues on macros
+~~~~~~~~~~~~~~~~
+
+Two queues of the tile manager and the quantizer were the largest flop
+arrays left outside the cores. Each has at most one push and one pop per
+cycle, so both moved onto the 1R1W register file through ``cit_fifo_ram``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Words x bits
+     - Before
+     - After
+   * - pending fetches of the tile manager (``u_post.u_pending_fifo`` in
+       ``cit_stmu``)
+     - 32 x 286
+     - 9,152 bits in flops
+     - 30 words in 5 ``fakeregfile_64x64``, 572 flops of head registers
+   * - packer write queue of the quantizer (``u_quant.u_pack.u_write_fifo``
+       in ``cit_kvq``)
+     - 16 x 274
+     - 4,384 bits in flops
+     - 14 words in 5 ``fakeregfile_64x64``, 548 flops of head registers
+
+``cit_fifo_ram`` has the ports and the cycle behaviour of ``cit_fifo``. The
+same depth, ``count`` and registered ``push_ready`` are kept, and a word
+pushed into an empty queue is at the head in the next cycle. The head and
+the word behind it are held in two registers, so ``pop_data`` comes from a
+flop and never from the RAM. A push goes straight into these registers
+while the RAM is empty and one of them is free. Otherwise it is written to
+the RAM, and a RAM read refills the registers one cycle later. Both
+registers are full whenever the RAM holds a word, so the RAM needs only
+DEPTH - 2 words. A read is only issued for a word written in an earlier
+cycle, so the macro is never read at the address being written, where it
+returns undefined data.
+
+The queues behave exactly as before. ``make test-fifo-ram`` runs random
+pushes and pops at depths 2 to 7, 16 and 32 against a queue model and
+against ``cit_fifo`` in lockstep, and ``make formal-fifo_ram_depth2`` to
+``depth6`` prove order, count and ready at depths 2 to 6, with the
+no-read-of-written-word rule. The unit tests of the tile manager and the
+quantizer (``make test-stmu``, ``make test-kvq``) print the same cycle
+counts as before the change.
+
+The pending queue was the start of the next worst paths of ``cit_stmu``
+(the 32-to-1 read multiplexer behind ``u_post.u_pending_fifo.read_ptr``).
+With the head in a register that multiplexer is gone.
+
+STMU_SYNTH_RESULTS
+
+For the packer queue the gain in area is small. Five macros (1,170 um2)
+and 548 flops replace 4,384 flops (about 1,600 um2 of flops alone). It
+moved so that no inferred array above the flow's default limit of 4,096 bits
+is left, and ``SYN_MEMORY_MAX_BITS`` is back at 4,096. A Yosys read of
+``cit_top`` in both builds, with ``CIT_FAKERAM``, finds no inferred memory
+above 4,096 bits. ``cit_kvq`` was not synthesized again after the change.
 
 Quantizer tables
 ~~~~~~~~~~~~~~~~
