@@ -152,12 +152,16 @@ module cit_kvq_turn
   end
 
   // BANKS
+  // Every bank takes a write at its own address in a row beat, so banks cannot share a macro
+  // word. Each bank sits on its own register file, three quarters of its width unused, because
+  // that is still far smaller than 2,048 flops with their read multiplexer.
   logic [BANKS-1:0][SEGMENT_W-1:0] bank_data;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     cit_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(SEGMENT_W)
+        .DEPTH        (BANK_DEPTH),
+        .WIDTH        (SEGMENT_W),
+        .FLOP_MAX_BITS(0)
     ) u_bank (
         .clk  (clk),
         .re   (drain_issue && drain_issue_lane),

@@ -253,24 +253,39 @@ module cit_kvq_vscale
       .wdata(middle_collect_next)
   );
 
-  // Word RAMs, [middle][key group]
-  logic [1:0][1:0][2*STEP_LANES-1:0][15:0] half_data;
+  // WORD RAMS
+  // A step writes the scale and middle halves of one key group, and a word read takes one kind
+  // for both key groups. RAM 0 holds the scale halves of key group 0 and the middle halves of
+  // key group 1, RAM 1 the other two, with the kind as the upper address bit. Each RAM then
+  // takes one write and one read per cycle, and its 8,192 bits fill two 64-word macros.
+  localparam int unsigned WORD_ENTRIES = 2 * KVQ_V_BANKS * KVQ_V_ENTRIES;
+  localparam int unsigned HALF_W = 2 * STEP_LANES * 16;
 
-  for (genvar kind = 0; kind < 2; kind++) begin : g_word_kind
-    for (genvar group = 0; group < 2; group++) begin : g_word_ram
-      cit_ram_1r1w #(
-          .DEPTH(KVQ_V_BANKS * KVQ_V_ENTRIES),
-          .WIDTH(2 * STEP_LANES * 16)
-      ) u_word_ram (
-          .clk  (clk),
-          .re   (store_read && (store_address[4] == 1'(kind))),
-          .raddr({store_address[5], store_address[3:0]}),
-          .rdata(half_data[kind][group]),
-          .we   (half_write && (result_tag.step.key_group == 1'(group))),
-          .waddr(half_write_address),
-          .wdata((kind == 0) ? scale_half_word : middle_half_word)
-      );
-    end
+  logic [1:0][HALF_W-1:0] word_ram_data;  // [RAM]
+  logic [1:0][2*STEP_LANES-1:0][15:0] half_data;  // [key group] of the kind read
+  logic write_group;
+  logic read_middle;
+
+  assign write_group = result_tag.step.key_group;
+  assign read_middle = store_address[4];
+
+  for (genvar ram = 0; ram < 2; ram++) begin : g_word_ram
+    logic write_middle;
+
+    assign write_middle = write_group ^ 1'(ram);
+
+    cit_ram_1r1w #(
+        .DEPTH(WORD_ENTRIES),
+        .WIDTH(HALF_W)
+    ) u_word_ram (
+        .clk  (clk),
+        .re   (store_read),
+        .raddr({read_middle, store_address[5], store_address[3:0]}),
+        .rdata(word_ram_data[ram]),
+        .we   (half_write),
+        .waddr({write_middle, half_write_address}),
+        .wdata(write_middle ? middle_half_word : scale_half_word)
+    );
   end
 
   // PREPARED ENTRIES
@@ -324,10 +339,14 @@ module cit_kvq_vscale
     end
   end
 
+  // Key group g of the kind read comes from RAM g ^ kind.
+  assign half_data[0] = word_ram_data[word_middle_q];
+  assign half_data[1] = word_ram_data[!word_middle_q];
+
   always_comb begin
     for (int lane = 0; lane < 2 * STEP_LANES; lane++) begin
-      store_data[32*lane+:16] = half_data[word_middle_q][0][lane];
-      store_data[32*lane+16+:16] = word_one_group_q ? 16'h0000 : half_data[word_middle_q][1][lane];
+      store_data[32*lane+:16] = half_data[0][lane];
+      store_data[32*lane+16+:16] = word_one_group_q ? 16'h0000 : half_data[1][lane];
     end
   end
 

@@ -1,8 +1,10 @@
-// Input word queue of the quantizer: RAM storage with a two-entry head buffer.
+// Word queue of the quantizer: RAM storage with a two-entry head buffer.
 module cit_kvq_wordq #(
-    parameter  int unsigned WIDTH   = 256,
-    parameter  int unsigned DEPTH   = 48,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 3)
+    parameter  int unsigned WIDTH         = 256,
+    parameter  int unsigned DEPTH         = 48,
+    parameter  bit          WRITE_AROUND  = 1'b0,  // push into an empty queue lands in the head
+    parameter  int unsigned FLOP_MAX_BITS = 4096,
+    localparam int unsigned COUNT_W       = $clog2(DEPTH + 3)
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -22,6 +24,7 @@ module cit_kvq_wordq #(
   logic [ADDR_W-1:0] read_ptr_q;
   logic [STORE_W-1:0] stored_q;  // written and not yet read out
   logic ram_read;
+  logic ram_write;
   logic read_pending_q;
   logic [WIDTH-1:0] ram_data;
 
@@ -32,12 +35,20 @@ module cit_kvq_wordq #(
   logic [1:0] head_count_q;
   logic pop;
   logic head_room;
+  logic around;
+  logic head_fill;
+  logic [WIDTH-1:0] head_fill_data;
 
   assign pop = pop_valid && pop_ready;
   assign pop_valid = head_count_q != '0;
   assign pop_data = head_q[0];
   assign head_room = (32'(head_count_q) + 32'(read_pending_q) - 32'(pop)) < 2;
   assign ram_read = (stored_q != '0) && head_room;
+
+  // With nothing in the RAM or on its way out, a push can skip the RAM without passing an older
+  // word, so the queue shows it in the next cycle as a flop FIFO would.
+  assign around = WRITE_AROUND && push_valid && (stored_q == '0) && !read_pending_q && head_room;
+  assign ram_write = push_valid && !around;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,35 +57,40 @@ module cit_kvq_wordq #(
       stored_q <= '0;
       read_pending_q <= 1'b0;
     end else begin
-      if (push_valid) begin
+      if (ram_write) begin
         write_ptr_q <= (write_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
       end
       if (ram_read) begin
         read_ptr_q <= (read_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
       end
-      stored_q <= stored_q + STORE_W'(push_valid) - STORE_W'(ram_read);
+      stored_q <= stored_q + STORE_W'(ram_write) - STORE_W'(ram_read);
       read_pending_q <= ram_read;
     end
   end
 
   cit_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH        (DEPTH),
+      .WIDTH        (WIDTH),
+      .FLOP_MAX_BITS(FLOP_MAX_BITS)
   ) u_ram (
       .clk  (clk),
       .re   (ram_read),
       .raddr(read_ptr_q),
       .rdata(ram_data),
-      .we   (push_valid),
+      .we   (ram_write),
       .waddr(write_ptr_q),
       .wdata(push_data)
   );
+
+  // A RAM word and a word around the RAM never land in the same cycle.
+  assign head_fill = read_pending_q || around;
+  assign head_fill_data = read_pending_q ? ram_data : push_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_count_q <= '0;
     end else begin
-      head_count_q <= head_count_q + 2'(read_pending_q) - 2'(pop);
+      head_count_q <= head_count_q + 2'(head_fill) - 2'(pop);
     end
   end
 
@@ -83,11 +99,11 @@ module cit_kvq_wordq #(
     if (pop) begin
       head_q[0] <= head_q[1];
     end
-    if (read_pending_q) begin
+    if (head_fill) begin
       if (head_count_q == 2'd0 || (head_count_q == 2'd1 && pop)) begin
-        head_q[0] <= ram_data;
+        head_q[0] <= head_fill_data;
       end else if (head_count_q == 2'd1 || (head_count_q == 2'd2 && pop)) begin
-        head_q[1] <= ram_data;
+        head_q[1] <= head_fill_data;
       end
     end
   end

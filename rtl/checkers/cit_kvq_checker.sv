@@ -3,7 +3,8 @@ module cit_kvq_checker
   import cit_pkg::*;
 #(
     parameter int unsigned READ_LATENCY = GBUF_RD_LATENCY,
-    parameter int unsigned DATA_DEPTH   = 48
+    parameter int unsigned DATA_DEPTH   = 48,
+    parameter int unsigned SCALE_DEPTH  = 32
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -34,7 +35,6 @@ module cit_kvq_checker
     input logic         [READ_LATENCY-1:0] return_valid_q,
     input logic                            data_push,
     input logic                            scale_push_valid,
-    input logic                            scale_push_ready,
     input logic                            write_push_valid,
     input logic                            write_push_ready,
     input logic                            scale_pending_q,
@@ -54,6 +54,7 @@ module cit_kvq_checker
     input logic                            dec_push_valid,
     input slot_id_t                        dec_push_slot,
     input logic         [             7:0] data_stored,
+    input logic         [             7:0] scale_stored,
     input logic                            dec_push_ready,
     // Abort drain
     input logic         [NUM_JOB_TAGS-1:0] cmd_unit_drain,
@@ -199,8 +200,9 @@ module cit_kvq_checker
   else $error("input queue overflow");
 
   a_scale_room :
-  assert property (@(posedge clk) disable iff (!rst_n) scale_push_valid |-> scale_push_ready)
-  else $error("scale FIFO overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scale_push_valid |-> scale_stored < 8'(SCALE_DEPTH))
+  else $error("scale queue overflow");
 
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_push_valid |-> write_push_ready)
@@ -343,11 +345,11 @@ endmodule
 
 bind cit_kvq cit_kvq_checker #(
     .READ_LATENCY(READ_LATENCY),
-    .DATA_DEPTH  (DATA_DEPTH)
+    .DATA_DEPTH  (DATA_DEPTH),
+    .SCALE_DEPTH (SCALE_DEPTH)
 ) u_kvq_checker (
     .return_valid_q(u_read.return_valid_q),
     .scale_push_valid(u_match.scale_push_valid),
-    .scale_push_ready(u_match.scale_push_ready),
     .write_push_valid(u_quant.u_pack.write_push_valid),
     .write_push_ready(u_quant.u_pack.write_push_ready),
     .scale_pending_q(u_quant.u_pack.scale_pending_q),
@@ -360,6 +362,7 @@ bind cit_kvq cit_kvq_checker #(
     .dec_push_ready(u_work.dec_push_ready),
     .dec_push_slot(u_work.dec_push.stage.slot),
     .data_stored(8'(u_match.u_data_queue.stored_q)),
+    .scale_stored(8'(u_match.u_scale_queue.stored_q)),
     .write_tag(u_write.write_item.tag),
     .write_held(u_write.hold_q),
     .dec_tag(u_work.dec_head.tag),
