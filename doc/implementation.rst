@@ -129,7 +129,8 @@ RAM mapping
 lint and elaboration. Under ``CIT_FAKERAM`` an array of more than 4,096 bits is
 tiled onto macros by depth and width. An array of 4,096 bits or less stays as
 flops in every build, unless its instance lowers the limit (``FLOP_MAX_BITS``
-of ``cit_ram_1r1w``), which only the INT8 inverse table of Post does (Area).
+of ``cit_ram_1r1w``), as the INT8 inverse table of Post and the corner turn
+banks and scale queue of the quantizer do (Area).
 
 * Single-port arrays use ``fakeram7_64x256`` up to 64 words and
   ``fakeram7_256x256`` above that.
@@ -183,14 +184,22 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_rfu``, ``cit_pquant``, ``cit_post``, ``cit_kvq_vscale``
      - 8 ``fakeregfile_64x64``
-   * - 49 x 270
+   * - 72 x 270
      - 1r1w
-     - ``cit_kvq_wordq``
-     - 5 ``fakeregfile_64x64``
-   * - 32 x 128
+     - ``cit_kvq_wordq`` (input queue)
+     - 5 ``fakeregfile_128x64``
+   * - 64 x 128
      - 1r1w
      - ``cit_kvq_vscale``
-     - flops
+     - 2 ``fakeregfile_64x64``
+   * - 128 x 16, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_kvq_turn``
+     - 1 ``fakeregfile_128x64``
+   * - 44 x 48, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_kvq_wordq`` (scale queue)
+     - 1 ``fakeregfile_64x64``
    * - 64 x 256
      - 1r1w
      - ``cit_sas_qbuf``
@@ -201,11 +210,11 @@ the model, because the macro does not define it.
      - 1 ``fakeregfile_64x64``
    * - 32 x 256
      - 1r1w
-     - ``cit_sas_kvbuf``
+     - ``cit_sas_kvbuf``, ``cit_kvq_vscale``
      - 4 ``fakeregfile_64x64``
-   * - 16 x 256, 128 x 16
+   * - 16 x 256
      - 1r1w
-     - ``cit_sas_kvbuf``, ``cit_kvq_turn``
+     - ``cit_sas_kvbuf``
      - flops
 
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
@@ -213,10 +222,13 @@ runs 4,000 cycles of random reads and writes through the netlist and the
 behavioural wrapper in Icarus, with behavioural models of the macros
 (``syn/fakeram_models.v``). Every shape in the table passes. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
-The shape list of ``make ram-check`` does not yet hold 128 x 64 or the 64 x 32
-instance with its lowered limit. Both were run through the target's Yosys,
-Icarus and model steps by hand, the second with ``-G FLOP_MAX_BITS=0`` added,
-and pass (3,956 and 3,944 compares).
+The shape list of ``make ram-check`` does not yet hold 128 x 64, the
+quantizer's 72 x 270 and 64 x 128, or the instances with a lowered limit
+(64 x 32, 128 x 16 and 44 x 48). They were run through the target's Yosys,
+Icarus and model steps by hand, the last three with ``-G FLOP_MAX_BITS=0``
+added, and pass (3,956, 3,954, 3,944, 3,944, 3,958 and 3,919 compares). The
+list still holds 49 x 270 and 32 x 128, the shapes of the quantizer's queue
+and word RAMs before.
 
 Synthesis results
 -----------------
@@ -1931,10 +1943,10 @@ reads a row whose scales are written, so the scale pass never writes the
 word being read.
 
 The wrapper's default limit stays at 4,096 bits. Lowering it to 2 Kbit would
-also move the 16 x 256 arrays of ``cit_sas_kvbuf``, the 128 x 16 banks of
-``cit_kvq_turn`` and the 32 x 128 word RAMs of ``cit_kvq_vscale`` onto
-macros, whose 218 ps clock-to-output falls on paths timed with flops, and
-``cit_sas`` keeps only +25.4 ps. That choice belongs with those units.
+also move the 16 x 256 arrays of ``cit_sas_kvbuf`` onto macros, whose 218 ps
+clock-to-output falls on paths timed with flops, and ``cit_sas`` keeps only
++25.4 ps. The quantizer lowers the limit on its own instances instead
+(Quantizer tables).
 
 Arrays left in flops
 ~~~~~~~~~~~~~~~~~~~~

@@ -55,6 +55,12 @@ module cit_kvq_checker
     input slot_id_t                        dec_push_slot,
     input logic         [             7:0] data_stored,
     input logic         [             7:0] scale_stored,
+    input logic                            turn_bank_write,
+    input logic                            turn_bank_read,
+    input logic                            store_half_write,
+    input logic                            store_write_bank,
+    input logic                            store_read,
+    input logic                            store_read_bank,
     input logic                            dec_push_ready,
     // Abort drain
     input logic         [NUM_JOB_TAGS-1:0] cmd_unit_drain,
@@ -228,6 +234,16 @@ module cit_kvq_checker
       !(inverse_read && inverse_write && (inverse_address == inverse_write_address)))
   else $error("V inverse read while still being written");
 
+  // The register files return X for a read of the word being written.
+  a_turn_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(turn_bank_write && turn_bank_read))
+  else $error("corner turn banks written during a lane read");
+
+  a_store_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(store_half_write && store_read && (store_write_bank == store_read_bank)))
+  else $error("V scale store written while its words are read");
+
   a_store_free_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) prep_start |-> !bank_busy[prep_start_bank])
   else $error("V scales started in a store that is held");
@@ -363,6 +379,12 @@ bind cit_kvq cit_kvq_checker #(
     .dec_push_slot(u_work.dec_push.stage.slot),
     .data_stored(8'(u_match.u_data_queue.stored_q)),
     .scale_stored(8'(u_match.u_scale_queue.stored_q)),
+    .turn_bank_write(u_write.u_turn.in_valid && u_write.u_turn.segment_complete),
+    .turn_bank_read(u_write.u_turn.drain_issue && u_write.u_turn.drain_issue_lane),
+    .store_half_write(u_vscale.half_write),
+    .store_write_bank(u_vscale.result_tag.bank),
+    .store_read(u_vscale.store_read),
+    .store_read_bank(u_vscale.store_address[5]),
     .write_tag(u_write.write_item.tag),
     .write_held(u_write.hold_q),
     .dec_tag(u_work.dec_head.tag),
