@@ -2004,44 +2004,219 @@ arrays below 2 Kbit are listed because they are most of what is left.
 Quantizer tables
 ~~~~~~~~~~~~~~~~
 
-The quantizer's tables are reported here and not changed. The figures are
-from ``make synth-part UNIT=cit_kvq`` on the RTL with the quantizer's timing
-changes (the rotation's balanced row-exponent tree and the registered lane
-subtractors), 753,792 cells and 17 macros, against 756,705 cells in the
-first whole run of Whole block.
+The quantizer follows the rule of the RFU and Post. An array of 2 Kbit or
+more whose accesses fit the 1R1W register file sits behind ``cit_ram_1r1w``
+on macros, and every such array left in flops has a reason below. Every moved
+array keeps its one-cycle read, so no pipeline depth changes.
+
+.. list-table:: Arrays of ``cit_kvq`` of 2 Kbit or more
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Before
+     - After
+   * - V corner turn banks, 16 x 128 x 16 (``u_write.u_turn``)
+     - 32,768
+     - flops
+     - 16 ``fakeregfile_128x64``, ``FLOP_MAX_BITS`` 0
+   * - V scale and middle word RAMs (``u_vscale``)
+     - 16,384
+     - flops, 4 x 32 x 128
+     - 2 x 64 x 128 on 4 ``fakeregfile_64x64``
+   * - scale queue, 44 x 48 (``u_match.u_scale_queue``)
+     - 2,112
+     - flops (``cit_fifo``)
+     - 1 ``fakeregfile_64x64``, ``FLOP_MAX_BITS`` 0
+   * - input queue, 72 x 270 (``u_match.u_data_queue``)
+     - 19,440
+     - 5 ``fakeregfile_128x64``
+     - unchanged
+   * - landing snoop V bounds (``u_work.u_land``)
+     - 32,768
+     - flops
+     - flops, reason below
+   * - rotation row buffer (``u_rotate``)
+     - 2,048
+     - flops
+     - flops, reason below
+
+The packer's write queue (``u_quant.u_pack``, 16 x 274) is moved with the
+tile manager's queue (Queues on macros).
+
+* Corner turn. A row beat writes one 16-bit segment (four keys of a lane) into
+  each of the 16 banks, every bank at its own address, and a lane read takes
+  one address in all banks. Two banks therefore never share a word, and each
+  bank keeps its own macro with 16 of its 64 bits used. A 64-bit word of four
+  segments would need 15 held keys per lane ahead of the write, 7,680 flops
+  against the 1,536 of the row hold now. The banks set ``FLOP_MAX_BITS`` to 0.
+* Word RAMs. A step writes the scale and middle halves of one key group at the
+  same address, and a word read takes one kind for both key groups. The four
+  32 x 128 RAMs become two of 64 x 128, with the kind as the upper address
+  bit: RAM 0 holds the scales of key group 0 and the middles of key group 1,
+  RAM 1 the other two. Each RAM then takes one write and one read per cycle.
+  At 8,192 bits each they map to macros under the default limit, on 4
+  ``fakeregfile_64x64`` at full depth, where the four RAMs with a lowered
+  limit would take 8 at half depth.
+* Scale queue. The ``cit_fifo`` of the row max-abs path is replaced by
+  ``cit_kvq_wordq``, the RAM queue with a two-entry head buffer that the
+  input queue uses. Its RAM answers a cycle after the read, so a scale pushed
+  into an empty queue is written around the RAM into the head buffer
+  (``WRITE_AROUND``). It is at the head in the next cycle, as in the flop
+  FIFO, and the words that wait for it leave in the same cycles as before.
+  The input queue keeps its path through the RAM.
+
+The corner turn reads the lanes of a V item only after its last row, and the
+next V item starts its reads once the turn has issued the last lane read
+(``a_one_v_in_turn``), so bank writes and lane reads never meet. The V scale
+pass writes one store while the turn reads the other. The checker asserts
+both (``a_turn_read_write``, ``a_store_read_write``), because a read of the
+word being written returns X. The queues read only words written in an
+earlier cycle, and ``a_scale_room`` keeps the scale queue from wrapping onto
+its unread words.
+
+Arrays left in flops:
 
 .. list-table::
    :header-rows: 1
 
-   * - Table
-     - Bits in flops
-     - Cells of its part
-   * - landing snoop V bounds, per staging slot, key half and lane
-       (``u_work.u_land``)
+   * - Array
+     - Bits
+     - Ports and access
+     - Reason for flops
+   * - landing snoop V bounds (``lane_bound_q``), 4 slots x 2 key halves x
+       8 blocks x 16 lanes x (hi, lo)
      - 32,768
-     - 274,489
-   * - V corner turn banks, 16 x 128 x 16 (``u_write.u_turn``)
-     - 32,768
-     - 200,867
-   * - V scale and middle word RAMs, 4 x 32 x 128 (``u_vscale``)
-     - 16,384
-     - 93,853
-   * - packer write queue, 16 x 274 (``u_quant.u_pack``)
-     - 4,384
-     - 19,703
-   * - scale FIFO, 44 x 48 (``u_match.u_scale_fifo``)
-     - 2,112
-     - 7,453
-   * - rotation row buffer (``u_rotate``)
+     - Every landing beat reads the 512-bit entry of its slot, key half and
+       block and writes back the merged bounds in the same cycle. The V
+       scale pass reads the entries of both key halves of a block into
+       ``bound_pair`` in every cycle, while beats of other tiles land. A
+       clear sets the 16 entries of a slot at once, and reset sets the
+       cleared value.
+     - Two reads and one write per cycle, and a whole-slot clear. The snoop
+       cannot stall the DMA. On register files it would take two copies of
+       each key half (32 ``fakeregfile_64x64`` at half depth), a valid bit
+       per entry for the clear, the landing read issued from the DMA address
+       a cycle early, and a bypass for a beat that meets the entry still
+       being written. That redesign is not done.
+   * - rotation row buffer (``row_data_q``), 8 x 256
      - 2,048
-     - 26,600
+     - One beat written per cycle, one beat read per cycle into
+       ``leave_data_q``, never the same beat in one cycle
+     - The access fits the 1R1W register file, and the read register would
+       become the macro's. It would take 4 ``fakeregfile_64x64`` at an
+       eighth of their depth (about 917 um2) against 11,555 cells (2,304
+       flops) for the buffer and its read register, about 1,700 um2. Not
+       moved in this round.
 
-These six tables hold 90,464 bits and their parts 622,965 cells, 83% of
-the unit. The cells of a part are counted by input cone as above, so they
-include the part's other logic. ``cit_fmcu_dpu`` holds 256 bits in one
-array and 3,589 flops in all, with 148 multipliers, 262 adders and
-subtractors and 60 compares before mapping (Yosys on the RTL of this
-release), in 90,166 cells (Whole block, Runs).
+The rotation row buffer therefore still breaks the rule. Its move saves
+about 800 um2 and puts the macro's 218 ps clock-to-output ahead of the
+alignment stage, and it needs its own run of the unit and top-level tests.
+
+The part run before and after:
+
+.. list-table:: ``make synth-part UNIT=cit_kvq``, default build
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Macros
+     - Cell area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Flop bits in the RTL, registers and arrays
+   * - before (cb8f939)
+     - 753,792
+     - 17
+     - not recorded
+     - +901.3
+     - -2.0
+     - 56,572 and 57,192
+   * - after (9f770e1)
+     - 468,406
+     - 38
+     - 69,815
+     - +863.0
+     - -2.0
+     - 56,670 and 5,928
+
+The flop bits come from ``scripts/area_operators.py`` on the RTL of each
+commit. The arrays left are the packer's write queue (4,384 bits), the
+turn's output queue (1,096) and the work queue (448). The lane bounds of the
+landing snoop and the rotation row buffer count as registers, because they
+have a reset or whole-word writes. The after run includes no change of the
+packer's queue. The 21 new macros are 16 ``fakeregfile_128x64`` and 5
+``fakeregfile_64x64``, 9,680 um2 for all 38 in the report.
+
+The unit falls by 285,386 cells (38%). The worst setup path is the one it had
+before, from the landing slot register ``u_work.u_land.land_slot_q[0]``
+through its buffer tree into ``lane_bound_q``, and it keeps +863.0 ps against
++901.3 ps, with another buffer chain on the same net. Hold at BC still misses
+by 2.0 ps at the data pins of the input queue's RAM, which flops of the
+rotation drive directly, and no new macro is among the ten worst hold
+endpoints.
+
+.. list-table:: Parts of ``cit_kvq``, cells by input cone
+   :header-rows: 1
+
+   * - Part
+     - Cells before
+     - Cells after
+     - Flops after
+     - Macros after
+   * - landing snoop (``u_work.u_land``)
+     - 274,489
+     - 275,610
+     - 34,095
+     - 0
+   * - of which the V bounds and their read register (``lane_bound_q``,
+       ``bound_pair``)
+     -
+     - 274,223
+     - 33,792
+     - 0
+   * - V corner turn (``u_write.u_turn``)
+     - 200,867
+     - 18,438
+     - 2,674
+     - 16
+   * - V scales, middles and word RAMs (``u_vscale``, all levels)
+     - 93,853
+     - 35,318
+     - 4,958
+     - 16
+   * - rotation (``u_rotate``, its own registers)
+     - 26,600
+     - 26,543
+     - 3,797
+     - 0
+   * - of which the row buffer and its read register
+     -
+     - 11,555
+     - 2,304
+     - 0
+   * - packer (``u_quant.u_pack``)
+     - 19,703
+     - 19,687
+     - 5,185
+     - 0
+   * - scale queue (``u_match.u_scale_queue``)
+     - 7,453
+     - 705
+     - 117
+     - 1
+   * - quantizer lanes (``u_quant.u_lane``)
+     -
+     - 36,752
+     - 4,279
+     - 0
+
+The before column is the run of cb8f939 as reported in this section before.
+The cells are counted by ``scripts/area_cones.py`` on the part netlist, at two
+levels of hierarchy (``--depth 2``) and, for the rows split by register, with
+``--signals``. The rest of the unit is the rotation's stages (29,815 cells),
+the lanes, the read sequencer, the queues of the match unit and 11,915 gates
+that reach only output ports.
 
 Open timing paths
 -----------------
@@ -2069,7 +2244,9 @@ ready only after its last delayed write, so the core's cycles are unchanged.
 and the lane subtractors. With the exponent maximum as a balanced tree and an
 operand register ahead of the subtractors it keeps +901.3 ps alone (``make
 synth-part UNIT=cit_kvq``, Whole block, Runs), and its only miss is the
-2.0 ps of hold at BC on RAM data pins before clock-tree synthesis. The link
+2.0 ps of hold at BC on RAM data pins before clock-tree synthesis. With its
+tables on macros it keeps +863.0 ps and the same hold miss (Area, Quantizer
+tables). The link
 of ``cit_top`` with ``cit_kvq`` was not run again.
 
 Layout

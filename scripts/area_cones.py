@@ -29,9 +29,11 @@ def is_output(cell_type, pin):
             or (is_part(cell_type) and pin in PART_OUTPUTS))
 
 
-def group(name, depth):
+def group(name, depth, signals=False):
     parts = re.split(r"\.(?![^\[]*\])", name)
     key = ".".join(parts[:-1][:depth]) or "(top)"
+    if signals and len(parts) - 1 <= depth:
+        key += " " + re.sub(r"[\[$].*", "", parts[-1])
     return re.sub(r"\[\d+\]", "[*]", key)
 
 
@@ -39,6 +41,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("netlist")
     parser.add_argument("--depth", type=int, default=1, help="hierarchy levels kept in a group")
+    parser.add_argument("--signals", action="store_true",
+                        help="split a group by the signal names of its own flops")
     args = parser.parse_args()
 
     text = open(args.netlist).read()
@@ -63,7 +67,7 @@ def main():
     for index, (cell_type, name, _) in enumerate(cells):
         if is_sink(cell_type):
             owner[index] = (group(name + ".x", args.depth) + " (inputs of parts)"
-                            if is_part(cell_type) else group(name, args.depth))
+                            if is_part(cell_type) else group(name, args.depth, args.signals))
             queue.append(index)
     while queue:
         index = queue.popleft()
