@@ -200,9 +200,10 @@ $(SYN_MODELS_DIR)/%_WC.lib:
 
 # RAM WRAPPER CHECK
 # Each shape that the RTL instantiates is synthesized with its macros and simulated against
-# the behavioural model of the wrapper.
+# the behavioural model of the wrapper. DEPTHxWIDTH@LIMIT is an instance that sets FLOP_MAX_BITS.
 RAM_SP_SHAPES   := 1024x256
-RAM_1R1W_SHAPES := 16x512 32x512 32x128 49x270 64x512 1024x512 32x256 64x256 128x256 256x256 256x544 16x256
+RAM_1R1W_SHAPES := 16x512 32x512 32x128 49x270 64x512 1024x512 32x256 64x256 128x256 256x256 256x544 16x256 \
+	128x64 72x270 64x128 64x32@0 128x16@0 44x48@0 30x286@0 14x274@0
 RAM_LIBS         = $(foreach m,fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 RAM_CHECK_DIR    = $(abspath $(BUILD))/syn/ram_check
 
@@ -211,13 +212,15 @@ ram-check:
 	@mkdir -p $(RAM_CHECK_DIR)
 	@set -e; for kind in sp 1r1w; do \
 	  if [ $$kind = sp ]; then shapes="$(RAM_SP_SHAPES)"; single=1; else shapes="$(RAM_1R1W_SHAPES)"; single=0; fi; \
-	  for shape in $$shapes; do \
-	    depth=$${shape%x*}; width=$${shape#*x}; stem=$(RAM_CHECK_DIR)/$${kind}_$$shape; \
+	  for entry in $$shapes; do \
+	    shape=$${entry%@*}; limit=4096; case $$entry in *@*) limit=$${entry#*@};; esac; \
+	    depth=$${shape%x*}; width=$${shape#*x}; stem=$(RAM_CHECK_DIR)/$${kind}_$${shape}_$$limit; \
 	    $(YOSYS) -q -l $$stem.log -p "read_liberty -lib $(RAM_LIBS); \
-	      read_slang -D CIT_FAKERAM --top cit_ram_$$kind -G DEPTH=$$depth -G WIDTH=$$width rtl/cit_ram_$$kind.sv; \
+	      read_slang -D CIT_FAKERAM --top cit_ram_$$kind -G DEPTH=$$depth -G WIDTH=$$width \
+	      $$([ $$kind = 1r1w ] && echo -G FLOP_MAX_BITS=$$limit) rtl/cit_ram_$$kind.sv; \
 	      synth -flatten -top cit_ram_$$kind; rename cit_ram_$$kind cit_ram_$${kind}_mapped; \
 	      tee -o $$stem.stat stat; write_verilog -noattr $$stem.v"; \
-	    if [ $$((depth * width)) -gt 4096 ]; then grep -q fake $$stem.stat; fi; \
+	    if [ $$((depth * width)) -gt $$limit ]; then grep -q fake $$stem.stat; fi; \
 	    $(IVERILOG) -g2012 -o $$stem.vvp -P ram_check_tb.SINGLE_PORT=$$single \
 	      -P ram_check_tb.DEPTH=$$depth -P ram_check_tb.WIDTH=$$width \
 	      syn/ram_check_tb.sv rtl/cit_ram_$$kind.sv $$stem.v syn/fakeram_models.v; \
