@@ -230,17 +230,13 @@ the model, because the macro does not define it.
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
 runs 4,000 cycles of random reads and writes through the netlist and the
 behavioural wrapper in Icarus, with behavioural models of the macros
-(``syn/fakeram_models.v``). Every shape in the table passes. The two queue
-shapes were put through the same Yosys and Icarus steps by hand with
-``FLOP_MAX_BITS`` 0, and both pass. The check fails
+(``syn/fakeram_models.v``). All 21 shapes of its list pass, every shape in the
+table among them. The list also holds
+the instances that lower the flop limit (written ``DEPTHxWIDTH@LIMIT``:
+64 x 32, 128 x 16, 44 x 48, 30 x 286 and 14 x 274, all at 0), which must map
+onto macros, and 49 x 270 and 32 x 128, the shapes of the quantizer's queue
+and word RAMs before their change. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
-The shape list of ``make ram-check`` does not yet hold 128 x 64, the
-quantizer's 72 x 270 and 64 x 128, or the instances with a lowered limit
-(64 x 32, 128 x 16 and 44 x 48). They were run through the target's Yosys,
-Icarus and model steps by hand, the last three with ``-G FLOP_MAX_BITS=0``
-added, and pass (3,956, 3,954, 3,944, 3,944, 3,958 and 3,919 compares). The
-list still holds 49 x 270 and 32 x 128, the shapes of the quantizer's queue
-and word RAMs before.
 
 Synthesis results
 -----------------
