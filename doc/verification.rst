@@ -721,10 +721,24 @@ and simulates at about 6,600 cycles per second.
 Target 2
 ~~~~~~~~
 
-Target 2 is measured with one head (``CIT_PERF_HEADS=1 make perf``, test
-``perf_window``), because the 8-head run takes about two hours of simulation
-on a quiet machine and was not made. The model's best member is the 1x4x2
-group, with 844 KV misses per unit.
+Target 2 is measured with 8 heads (``make perf``, test ``perf_window``) and,
+for quicker runs, with one head (``CIT_PERF_HEADS=1``). The model's best
+member is the 1x4x2 group, with 844 KV misses per unit. The 8-head run on
+the RTL of 4b3b0a5 took 18,676,862 busy cycles in 77 minutes (4,065 cycles
+per second on a machine shared with other runs):
+
+=========================== ================ ============================================
+figure                      8 heads          target
+=========================== ================ ============================================
+utilization                 89.83%           at least 80%
+``PERF_RD`` less descriptor 272,629,760      at most 1.15 times the minimum (260,046,848),
+                            bytes, 1.0484    compulsory 100,663,296
+quantizer service           1,205.7 cycles   at most 1,024 cycles per KV tile
+=========================== ================ ============================================
+
+It is bit-exact and the key sets of its 131,072 query rows match. Of its K
+and V items 8,370 queued behind the one ahead at 532.0 cycles each and 6,222
+started cold at 698.1 cycles each. The one-head figures follow.
 
 =========================== ================ ============================================
 figure                      one head         target
