@@ -2218,6 +2218,56 @@ levels of hierarchy (``--depth 2``) and, for the rows split by register, with
 the lanes, the read sequencer, the queues of the match unit and 11,915 gates
 that reach only output ports.
 
+DPU
+~~~
+
+``cit_fmcu_dpu`` holds one array, the 256 bits inside ``cit_fmcu_mid``, and
+is nearly all arithmetic. Yosys on the RTL counts before technology mapping
+(``scripts/area_operators.py``, no black boxes):
+
+.. list-table:: Operators of ``cit_fmcu_dpu``
+   :header-rows: 1
+
+   * - Part
+     - Flop bits
+     - Array bits
+     - Multipliers
+     - Adders
+     - Compares
+   * - own logic: lane multipliers, sum tree, normalization, scale and term
+       products, bypass and result select
+     - 2,048
+     - 0
+     - 140
+     - 171
+     - 16
+   * - middle return (``u_mid``, ``cit_fmcu_mid``)
+     - 976
+     - 256
+     - 8
+     - 64
+     - 32
+   * - ``cit_fp32_add``, each of ``u_first_a``, ``u_first_b``, ``u_second``
+     - 103
+     - 0
+     - 0
+     - 9
+     - 4
+   * - total
+     - 3,333
+     - 256
+     - 148
+     - 262
+     - 60
+
+Of the 140 multipliers of the DPU's own logic, 128 are the 4 x 9-bit lane
+products, 4 the scale significand products and 8 the halves of the term
+products. The sum tree adds the 128 products in 16 parts of 8 lanes, four
+group sums and the pair taps of widths 64 and 128. The part netlist of
+``make synth-part UNIT=cit_fmcu_dpu`` was not run again here, so the cells
+of these parts are not counted yet. The last count of the whole DPU is
+90,166 cells (Whole block, Runs).
+
 Open timing paths
 -----------------
 
