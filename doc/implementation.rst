@@ -2263,10 +2263,62 @@ is nearly all arithmetic. Yosys on the RTL counts before technology mapping
 Of the 140 multipliers of the DPU's own logic, 128 are the 4 x 9-bit lane
 products, 4 the scale significand products and 8 the halves of the term
 products. The sum tree adds the 128 products in 16 parts of 8 lanes, four
-group sums and the pair taps of widths 64 and 128. The part netlist of
-``make synth-part UNIT=cit_fmcu_dpu`` was not run again here, so the cells
-of these parts are not counted yet. The last count of the whole DPU is
-90,166 cells (Whole block, Runs).
+group sums and the pair taps of widths 64 and 128.
+
+``make synth-part UNIT=cit_fmcu_dpu`` gives 92,569 cells and 10,829 um2,
++594.1 ps of setup at WC and +30.8 ps of hold at BC, against 90,166 cells in
+Whole block, Runs. By input cone (``scripts/area_cones.py --signals``):
+
+.. list-table:: Parts of ``cit_fmcu_dpu``, cells by input cone
+   :header-rows: 1
+
+   * - Part
+     - Registers
+     - Cells
+     - Flops
+   * - lane multipliers and parts of 8 lanes
+     - ``part_s2``
+     - 46,198
+     - 256
+   * - middle return (``u_mid``)
+     - all of ``cit_fmcu_mid``
+     - 19,833
+     - 1,232
+   * - dequantization terms
+     - ``term_partial_s6``, ``term_pack_s7``
+     - 10,276
+     - 404
+   * - three ``cit_fp32_add``
+     - ``u_first_a``, ``u_first_b``, ``u_second``
+     - 6,814
+     - 309
+   * - scale products and their operands
+     - ``scale_partial_s4``, ``scale_product_s5``, scales, picks and row
+       sums of stages 2 and 3
+     - 4,422
+     - 580
+   * - bypass delays and result select
+     - ``value_*``, ``first_*_s12``, ``first_*_s13``
+     - 1,808
+     - 448
+   * - group sums and taps
+     - ``group_sum_s3``, ``slot_sum_s4``
+     - 1,607
+     - 146
+   * - sum normalization
+     - ``slot_float_s4``, ``slot_float_s5``
+     - 1,471
+     - 121
+   * - control pipeline
+     - ``control_q``
+     - 140
+     - 60
+
+Half the DPU is its 128 lane multipliers with the first adder level, about
+360 cells per lane. The flops are 4% of the cells, and the only array (256
+bits in ``cit_fmcu_mid``) is below the 2 Kbit of the rule, so nothing in the
+DPU is a candidate for a macro. Its area goes down only with narrower or
+shared arithmetic.
 
 Open timing paths
 -----------------
