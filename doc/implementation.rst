@@ -874,7 +874,9 @@ without a register (+724.5 ps and +751.8 ps alone). The unit grows from
 of residency. In the minimal build the windowed traversal and residency are
 absent, and the unit grows by 29,038 cells to 93,655. Its worst path there
 runs from the job valid port ``cmd_stmu_job_valid`` through 30 cells into
-``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps.
+``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps. These are
+the figures with the pending queue in flops. It has since moved onto
+register-file macros (Area, Queues on macros).
 
 ``cit_kvq`` was first synthesized whole on the RTL of this release, with its
 multipliers and reciprocal as parts as the flow defines them (``make
@@ -2048,10 +2050,53 @@ quantizer (``make test-stmu``, ``make test-kvq``) print the same cycle
 counts as before the change.
 
 The pending queue was the start of the next worst paths of ``cit_stmu``
-(the 32-to-1 read multiplexer behind ``u_post.u_pending_fifo.read_ptr``).
-With the head in a register that multiplexer is gone.
+(the 32-to-1 read multiplexer behind ``u_post.u_pending_fifo.read_ptr``, in
+Runs and Linked runs). With the head in a register that multiplexer is
+gone.
 
-STMU_SYNTH_RESULTS
+.. list-table:: ``cit_stmu`` before and after, ``make synth-part UNIT=cit_stmu``
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - default, before
+     - 193,085
+     - 0
+     - +721.7
+     - +34.2
+   * - default, after
+     - 147,661
+     - 5
+     - +620.4
+     - -1.9
+   * - minimal (``SYN_BUILD=minimal``), before
+     - 93,655
+     - 0
+     - +761.9
+     - +34.9
+   * - minimal, after
+     - 70,707
+     - 5
+     - +739.1
+     - -1.9
+
+The default row before is a run on the RTL without the change and gives
+the figures of Runs again. The minimal row before is taken from Runs and
+was not run again. The unit loses 45,424 cells in the default build and
+22,948 in the minimal build. No setup endpoint fails. The worst setup path
+is the same in both builds as before, from the job port ``cmd_stmu_job``
+(``cmd_stmu_job_valid`` in the minimal build) into the drain operation
+register ``drain_op``, which the queue does not touch. It has one more
+level in the default build (34) and loses 101.3 ps there. No path from or
+into the queue is among the ten worst setup endpoints.
+
+Hold at BC misses by 1.9 ps at the write data pins of the queue's macros,
+which the issue stage's ``pending`` register drives without a gate between.
+It is the same arc as at the RFU's rescale RAM and the quantizer's data
+queue, and it is left to hold repair after clock-tree synthesis.
 
 For the packer queue the gain in area is small. Five macros (1,170 um2)
 and 548 flops replace 4,384 flops (about 1,600 um2 of flops alone). It
