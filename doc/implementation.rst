@@ -2102,8 +2102,9 @@ For the packer queue the gain in area is small. Five macros (1,170 um2)
 and 548 flops replace 4,384 flops (about 1,600 um2 of flops alone). It
 moved so that no inferred array above the flow's default limit of 4,096 bits
 is left, and ``SYN_MEMORY_MAX_BITS`` is back at 4,096. A Yosys read of
-``cit_top`` in both builds, with ``CIT_FAKERAM``, finds no inferred memory
-above 4,096 bits. ``cit_kvq`` was not synthesized again after the change.
+``cit_top`` in both builds, with ``CIT_FAKERAM`` and the macros as black
+boxes, finds no inferred memory above 4,096 bits (the largest are the
+4,096-bit arrays of ``cit_sas_kvbuf`` and ``cit_kvq_vscale``). ``cit_kvq`` was not synthesized again after the change.
 
 Quantizer tables
 ~~~~~~~~~~~~~~~~
