@@ -2047,7 +2047,9 @@ against ``cit_fifo`` in lockstep, and ``make formal-fifo_ram_depth2`` to
 ``depth6`` prove order, count and ready at depths 2 to 6, with the
 no-read-of-written-word rule. The unit tests of the tile manager and the
 quantizer (``make test-stmu``, ``make test-kvq``) print the same cycle
-counts as before the change.
+counts as before the change. The one-head target 1 run of 512 queries
+(``make perf-sim``, then ``+test=perf`` with ``CIT_PERF_HEADS=1`` and
+``CIT_PERF_QUERIES=512``) stays at 144,714 busy cycles.
 
 The pending queue was the start of the next worst paths of ``cit_stmu``
 (the 32-to-1 read multiplexer behind ``u_post.u_pending_fifo.read_ptr``, in
