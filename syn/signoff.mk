@@ -95,11 +95,12 @@ GATE_SYNTH    = $(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 GATE_NETLIST  = $(GATE_WORK)/$(UNIT)_gate.v
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(SYN_DIR)/fakeram_models.v
-# Verilator races on the platform's model of the reset flop DFFASRHQNx1 (two stages of a shift
-# register move on one edge), so gate-test takes the sequential cells without it and a clocked
-# model from dv/gate. Icarus simulates the platform's model correctly, so gate-reset keeps it.
+# Verilator does not order the platform's primitive flops against flops written as always blocks
+# (the RTL, the macro models), so data can cross two flops on one edge. gate-test replaces every
+# sequential cell with a clocked model from dv/gate. Icarus simulates the platform's models
+# correctly, so gate-reset keeps them.
 GATE_SEQ_CELLS  = $(filter %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
-GATE_TEST_CELLS = $(filter-out $(GATE_SEQ_CELLS),$(GATE_CELLS)) $(GATE_WORK)/seq_cells.v dv/gate/cit_gate_dffasr.v
+GATE_TEST_CELLS = $(filter-out $(GATE_SEQ_CELLS),$(GATE_CELLS)) dv/gate/cit_gate_seq.v
 GATE_DEFINES_default = -DCIT_HAS_STA=1 -DCIT_HAS_SKIP=1 -DCIT_HAS_INT8OUT=1
 GATE_DEFINES_minimal = -DCIT_HAS_STA=0 -DCIT_HAS_SKIP=0 -DCIT_HAS_INT8OUT=0
 GATE_RTL      = $(filter-out %/$(UNIT).sv,$(abspath $(filter %.sv,$(shell cat $(SYN_FLIST)))))
@@ -137,7 +138,6 @@ gate-netlist:
 
 # Top-level test through the C++ harness. The cell models carry a timescale and the RTL none.
 gate-test: gate-netlist
-	awk '/^module DFFASRHQNx1_ASAP7_75t_R /{skip = 1} !skip; /^endmodule/{skip = 0}' $(GATE_SEQ_CELLS) > $(GATE_WORK)/seq_cells.v
 	$(call top_verilate,$(GATE_WORK)/obj,$(GATE_TOP_PARAMS) $(GATE_RTL) $(GATE_CHECKERS) $(TOP_MONITOR),\
 	  $(GATE_DEFINES_$(SYN_BUILD)),--timescale 1ns/1ps -Wno-SPECIFYIGN $(GATE_NETLIST) $(GATE_TEST_CELLS))
 	$(call top_run,$(GATE_WORK)/obj/Vcit_top,$(GATE_TEST),$(GATE_WORK)/logs)
