@@ -2410,14 +2410,23 @@ synthesized with.
 
 ``gate-test`` builds the harness with Verilator as ``make test-top`` does,
 with random initial values, and runs test smoke (``GATE_TEST``), the smallest
-dense job, bit-exact against the model. Verilator does not simulate the
-platform's model of the reset flop (``DFFASRHQNx1``) correctly. In a chain of
-three such flops a one-cycle pulse moved through two of them on one clock
-edge and never reached the third, while Icarus moved it one flop per edge.
-``gate-test`` therefore compiles the sequential cells without that module and
-a clocked model of it (``dv/gate/cit_gate_dffasr.v``) instead. ``gate-reset``
-keeps the platform's model, which Icarus runs correctly and which carries X
-through reset as the cell library defines it.
+dense job, bit-exact against the model. The platform models its flops with
+user-defined primitives, and Verilator does not order these against each
+other or against flops written as ``always`` blocks (the RTL around the unit
+and the macro models). On such a path the receiving flop can take the new
+value of the sending flop on the same clock edge.
+
+* In a chain of three ``DFFASRHQNx1`` a one-cycle pulse moved through two of
+  them on one edge and never reached the third. Icarus moved it one flop per
+  edge.
+* In a chain that alternates the clocked model of ``DFFASRHQNx1`` with the
+  platform's ``DFFHQx4``, a pulse crossed two flops on one edge.
+
+``gate-test`` therefore compiles every sequential cell of the platform as a
+clocked model (``dv/gate/cit_gate_seq.v``), so that every flop of the build
+updates in the same region. ``gate-reset`` keeps the platform's models, which
+Icarus runs correctly and which carry X through reset as the cell library
+defines it.
 
 ``gate-reset`` needs Icarus, which does not read the RTL. Yosys writes the
 rest of ``cit_top`` as plain Verilog with the unit as a black box, and
@@ -2432,10 +2441,12 @@ fields are checked only while their valid is high.
 Results
 ~~~~~~~
 
-We ran the checks below on the default build, on the RTL with the reset
-fixes of ``cit_dma`` described below. ``cit_cmd`` is in the list because it
-drives the AXI4-Lite outputs and ``irq``. The netlists are those of
-synthesis, and no whole unit has passed layout yet (Layout, Results).
+We ran the checks below on the default build. ``cit_cmd`` is in the list
+because it drives the AXI4-Lite outputs and ``irq``. The netlists are those of
+synthesis, and no whole unit has passed layout yet (Layout, Results). The
+``gate-test`` results were made with the earlier set-up, in which only
+``DFFASRHQNx1`` had a clocked model and every other flop used the platform's
+primitive.
 
 .. list-table::
    :header-rows: 1
@@ -2446,20 +2457,59 @@ synthesis, and no whole unit has passed layout yet (Layout, Results).
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,091
-     - not known. Passed, bit-exact (12,460 cycles in 22.9 s), with the
-       platform's flop model
+     - pass, bit-exact (12,264 cycles)
      - pass, every control output known through reset and the 64 cycles
        after it
    * - ``cit_cmd``
      - 71,467
-     - not known. Failed with the platform's flop model, stopped by the
-       watchdog at cycle 203,552 with no AXI traffic for 200,000 cycles
-     - pass, every control output known through reset and the 64 cycles
-       after it
+     - pass, bit-exact (12,264 cycles)
+     - pass, as for ``cit_dma``
+   * - ``cit_sas``
+     - 129,048
+     - pass, bit-exact, in 68.5 minutes and 8.3 GB
+     - not run
+   * - ``cit_pquant``
+     - 118,104 and 8 ``fakeregfile_64x64``
+     - fail, 4,085 output values differ. The job completes and the
+       counters match. Job 0xc170001, row 0 at 0x120001d000 gave 0x3db9
+       0xbdd5 0xbdd9 0x3d1a where 0x3e7b 0xbd70 0xbe64 0x3daa was expected
+     - pass, at most 9.46 GB
 
-The ``gate-reset`` rows are from the previous round, on netlists of the same
-cell counts, and were not run again. The ``gate-test`` builds took 13 minutes
-and 1.3 GB each (``TOP_BUILD_JOBS=2``).
+The ``gate-reset`` rows of ``cit_dma`` and ``cit_cmd`` are from an earlier
+round, on netlists of the same cell counts.
+
+The ``cit_pquant`` failure comes from the flop models and not from the
+netlist or the RTL. We found it with the unit test of ``cit_pquant`` run on
+its netlist, whose Verilator build took 7 minutes and 2.5 GB instead of the
+9.5 GB of ``cit_top``. The unit test was compiled with ``cit_pquant.sv`` replaced
+by ``cit_pquant_gate.v``, the ASAP7 cell models, ``syn/fakeram_models.v``
+and the flop models of ``gate-test``, without the bound checker, and run as
+``make test-pquant`` runs it. This build is not a make target.
+
+* With the earlier set-up, 1,743 of the 6,008 row halves were wrong. The
+  scales were right, and the codes were either one step off (a different
+  rounding) or scaled by one factor across a row half (the inverse scale of
+  another key group). The count did not change with the random initial
+  values (``+verilator+rand+reset+0``, ``1`` and ``2``, seeds 1, 7 and 99).
+* The RTL with the macros in place of the flop array (``CIT_FAKERAM``
+  defined, ``syn/fakeram_models.v`` added) passes the unit test, so the
+  register-file model agrees with the wrapper's read latency and read-during-
+  write behaviour in this use. The wait queue never reads the entry being
+  written, because that needs all 32 entries full.
+* Every combinational cell type of the netlist (64 types) gives its Liberty
+  function for every input under Verilator.
+* A chain that alternates the clocked ``DFFASRHQNx1`` model with the
+  platform's ``DFFHQx4`` moved a pulse across two flops on one edge. The
+  netlist of ``cit_pquant`` has 2,330 reset flops (``DFFASRHQNx1``) and
+  3,691 flops without reset (``DFFHQx4``), mixed along the scale and
+  quantize pipelines. With every flop as a clocked model the same chain
+  moves one flop per edge.
+
+The unit test on the netlist with every flop as a clocked model had not got
+a build slot when this was written, and ``make gate-test UNIT=cit_pquant``
+was not run again. The passes of ``cit_dma``, ``cit_cmd`` and ``cit_sas``
+above were made with the earlier set-up and were not repeated with the new
+models.
 
 With the platform's cell models the ``cit_cmd`` netlist does not behave as
 its RTL. We ran test
@@ -2518,10 +2568,9 @@ of the cell in place of the platform's (an ``always`` block on the clock
 edge and the two asynchronous inputs, set before reset) and the platform's
 models for every other cell, the ring netlist matches its RTL as closely as
 with the Liberty functions.
-``make gate-test`` now simulates that cell with a clocked model
-(``dv/gate/cit_gate_dffasr.v``). Its runs for ``cit_dma`` and ``cit_cmd``
-had not got a build slot by the deadline, so neither unit has a gate-level
-smoke result that counts. The side-by-side simulation is not a make target.
+``make gate-test`` then simulated that cell with a clocked model, and now
+simulates every sequential cell that way (see ``cit_pquant`` below). The
+side-by-side simulation is not a make target.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
