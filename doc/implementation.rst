@@ -2478,8 +2478,8 @@ primitive.
 The ``gate-reset`` rows of ``cit_dma`` and ``cit_cmd`` are from an earlier
 round, on netlists of the same cell counts.
 
-The ``cit_pquant`` failure comes from the flop models and not from the
-netlist or the RTL. We found it with the unit test of ``cit_pquant`` run on
+We traced the ``cit_pquant`` failure to the flop models, not to the
+register-file model or the RTL, with the unit test of ``cit_pquant`` run on
 its netlist, whose Verilator build took 7 minutes and 2.5 GB instead of the
 9.5 GB of ``cit_top``. The unit test was compiled with ``cit_pquant.sv`` replaced
 by ``cit_pquant_gate.v``, the ASAP7 cell models, ``syn/fakeram_models.v``
