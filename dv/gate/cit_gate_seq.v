@@ -237,6 +237,7 @@ module SDFLx4_ASAP7_75t_R (
 endmodule
 
 // LATCHES
+/* verilator lint_off LATCH */
 module DHLx1_ASAP7_75t_R (
     output reg Q,
     input      D,
@@ -511,3 +512,4 @@ module ICGx8DC_ASAP7_75t_R (
   assign GCLK = CLK & enable_low;
 
 endmodule
+/* verilator lint_on LATCH */
