@@ -2478,11 +2478,11 @@ primitive.
 The ``gate-reset`` rows of ``cit_dma`` and ``cit_cmd`` are from an earlier
 round, on netlists of the same cell counts.
 
-We traced the ``cit_pquant`` failure to the flop models, not to the
-register-file model or the RTL, with the unit test of ``cit_pquant`` run on
-its netlist, whose Verilator build took 7 minutes and 2.5 GB instead of the
-9.5 GB of ``cit_top``. The unit test was compiled with ``cit_pquant.sv`` replaced
-by ``cit_pquant_gate.v``, the ASAP7 cell models, ``syn/fakeram_models.v``
+The ``cit_pquant`` failure comes from the flop models, not from the
+register-file model, the netlist or the RTL. We found it with the unit test
+of ``cit_pquant`` run on its netlist, whose Verilator build took 7 minutes
+and 2.5 GB instead of the 9.5 GB of ``cit_top``. The unit test was compiled
+with ``cit_pquant.sv`` replaced by ``cit_pquant_gate.v``, the ASAP7 cell models, ``syn/fakeram_models.v``
 and the flop models of ``gate-test``, without the bound checker, and run as
 ``make test-pquant`` runs it. This build is not a make target.
 
@@ -2504,11 +2504,15 @@ and the flop models of ``gate-test``, without the bound checker, and run as
   3,691 flops without reset (``DFFHQx4``), mixed along the scale and
   quantize pipelines. With every flop as a clocked model the same chain
   moves one flop per edge.
+* With every flop as a clocked model (``dv/gate/cit_gate_seq.v``), the unit
+  test passes on the netlist, all 6,008 row halves bit-exact over 29,103
+  cycles, with ``+verilator+rand+reset+2`` and seeds 7 and 99 and with
+  ``+verilator+rand+reset+0``. Its build took 5 minutes and 2.3 GB.
 
-The unit test on the netlist with every flop as a clocked model had not got
-a build slot when this was written, and ``make gate-test UNIT=cit_pquant``
-was not run again. The passes of ``cit_dma``, ``cit_cmd`` and ``cit_sas``
-above were made with the earlier set-up and were not repeated with the new
+``make gate-test UNIT=cit_pquant`` was not run again with the new models,
+because its build of about 9.5 GB did not fit in the time left, so the
+``cit_pquant`` row above still shows the failure of the earlier set-up. The
+passes of ``cit_dma``, ``cit_cmd`` and ``cit_sas`` above were made with the earlier set-up and were not repeated with the new
 models.
 
 With the platform's cell models the ``cit_cmd`` netlist does not behave as
