@@ -2512,8 +2512,8 @@ and the flop models of ``gate-test``, without the bound checker, and run as
 ``make gate-test UNIT=cit_pquant`` was not run again with the new models,
 because its build of about 9.5 GB did not fit in the time left, so the
 ``cit_pquant`` row above still shows the failure of the earlier set-up. The
-passes of ``cit_dma``, ``cit_cmd`` and ``cit_sas`` above were made with the earlier set-up and were not repeated with the new
-models.
+passes of ``cit_dma``, ``cit_cmd`` and ``cit_sas`` above were made with the
+earlier set-up and were not repeated with the new models.
 
 With the platform's cell models the ``cit_cmd`` netlist does not behave as
 its RTL. We ran test
