@@ -2121,7 +2121,9 @@ moved so that no inferred array above the flow's default limit of 4,096 bits
 is left, and ``SYN_MEMORY_MAX_BITS`` is back at 4,096. A Yosys read of
 ``cit_top`` in both builds, with ``CIT_FAKERAM`` and the macros as black
 boxes, finds no inferred memory above 4,096 bits (the largest are the
-4,096-bit arrays of ``cit_sas_kvbuf`` and ``cit_kvq_vscale``). ``cit_kvq`` was not synthesized again after the change.
+4,096-bit arrays of ``cit_sas_kvbuf`` and, before they were joined into
+64 x 128 words on macros, of ``cit_kvq_vscale``). ``cit_kvq`` was not
+synthesized again after the packer queue moved (Quantizer tables).
 
 Quantizer tables
 ~~~~~~~~~~~~~~~~
