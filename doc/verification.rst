@@ -146,13 +146,10 @@ the cores still read, so the misses had taken the reserve (Microarchitecture,
 Lookahead). The held count alone peaks at 30 only while both release records
 are open, which window_reuse does not reach (29 at most).
 
-On this release's RTL (seed 1, both builds) every drain of the windowed tests
-and of the abort tests other than abort_job_end and abort_handover_posts
-passes the rule (the tests of ``make test-top`` and ``make
-test-top-minimal`` run one by one on their builds). Those two tests time the
-abort to the cycle, and there the rule fails whenever the drain bit rises in
-the cycle a hand-over first offers its slot count add. Those two and abort_handover
-fail, and they are listed under Known issues.
+On this release's RTL (seed 1, both builds) every drain of the abort and
+windowed tests passes the rule (the tests of ``make test-top`` and ``make
+test-top-minimal``). abort_handover does not reach its case, and it is listed
+under Known issues.
 
 * The slot port took every add on a Q or KV slot in the cycle it was offered:
   0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 159 in
@@ -163,22 +160,22 @@ fail, and they are listed under Known issues.
 * abort_job_end and abort_handover_posts predict the add from the K item's
   done and the V item's last beat. The V item's done comes 2 cycles ahead of
   the add and the drain bit rises 3 cycles after the edge that takes the
-  abort write, so the V done itself is too late to aim from. In abort_job_end
-  the last add followed the last V beat by at least 805 cycles and the last
-  K done by at least 744, and 4 of the 12 drains rose in the cycle after it.
-  Each of those took the 4 posts of the last hand-over and the 4 job-end
-  markers behind them, pushed in the drain. In abort_handover_posts 3 of the
-  8 drains rose in the cycle after the add of tile 3, and each took the one
-  post of that hand-over pushed in the drain. Both builds gave these counts.
-* In both tests the aims one cycle earlier let the drain bit rise in the
-  cycle the hand-over first offered its add (2 drains of abort_job_end, 1 of
-  abort_handover_posts). The slot port took the add at the edge that first
-  showed the bit high, and the cores took its posts 3 to 380 cycles into the
-  drain. Microarchitecture, Tile manager has the drain begin in the cycle the
-  bit rises and a hand-over that has not offered its add by then offer none,
-  so the monitor fails the add and the posts it paid for. The records,
-  outputs and the jobs that follow stay correct. This is taken to be a fault
-  of the tile manager's post stage, which the tests do not work around.
+  abort write, so the V done itself is too late to aim from. The aims are at
+  the cycle after the predicted add and 1 to 3 cycles either side of it. In
+  abort_job_end 2 of the 12 drains rose in the cycle after the last add, and
+  each took the 4 posts of the last hand-over and the 4 job-end markers
+  behind them, pushed in the drain. In abort_handover_posts 3 of the 8
+  drains rose in the cycle after the add of tile 3, and each took the one
+  post of that hand-over pushed in the drain.
+* The aims one cycle earlier make the drain bit rise in the cycle the
+  hand-over first offers its add. On the RTL before this release the post
+  stage offered the add in that cycle and the slot port took it, so the
+  cores took its posts 3 to 380 cycles into the drain, against the rule that
+  a hand-over that has not offered its add when the drain begins offers none
+  (2 drains of abort_job_end, 1 of abort_handover_posts; records and outputs
+  stayed correct). The post stage now reads the drain bit of the item's tag
+  in the cycle of its first offer and lets the item go without an add, as a
+  dropped fetch, and both tests pass.
 * window_queued_hits reaches its hit with 27 adds on a KV slot whose earlier
   posts were unread and at most 4 posts of one slot unread, against a count
   that holds 7. All of them come from its lines with windows of 5 and 6

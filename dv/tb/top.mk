@@ -40,7 +40,7 @@ TOP_CI_TESTS ?= $(TOP_DENSE_TESTS) $(TOP_FEATURE_TESTS)
 
 # Tests listed in the README's Known issues. They run in CI and their result is printed, but
 # their failure is reported as a known issue instead of failing the target.
-TOP_KNOWN_FAILING ?= abort_job_end abort_handover abort_handover_posts
+TOP_KNOWN_FAILING ?= abort_handover
 TOP_LONG_TESTS ?= long_query long_key
 
 MODEL_CLI := $(TOP_BUILD)/cit_cli

@@ -83,8 +83,8 @@ issues.
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles. Joined to the global buffer with four cores copying KV slots (3.1 words per cycle): 1,016.1 for the 25 of 30 tiles that landed ahead, 1,027.1 over all 30, 1,070.7 landing just in time; the arbitration before gave 1,271.1 | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% (0.0941% without skipping) | `make test-rfu` |
-| top-level tests, default build | bit-exact | 60 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 10 windowed (hits on unread tiles, every KV slot held or unread, evicted tiles fetched again, a window over the whole grid, an abort with misses in flight among them), 2 INT8-output, 15 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All are bit-exact. abort_handover fails because it does not reach the case it is written for, and abort_job_end and abort_handover_posts reach theirs and fail on the drain rule (Known issues) | `make test-top` |
-| top-level tests, all options 0 | bit-exact | 26 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 6 abort tests, 4 windowed tests whose jobs complete invalid (window_queued_hits, window_reuse, window_cover, window_abort_misses) and the 6 rotation and V-middle tests. All are bit-exact, and abort_job_end and abort_handover_posts reach their drain cases and fail on the drain rule (Known issues) | `make test-top-minimal` |
+| top-level tests, default build | bit-exact | 60 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 10 windowed (hits on unread tiles, every KV slot held or unread, evicted tiles fetched again, a window over the whole grid, an abort with misses in flight among them), 2 INT8-output, 15 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All are bit-exact. abort_job_end and abort_handover_posts reach their drain cases (a job-end marker pushed after its tag's drain began, the posts of a committed hand-over pushed in the drain) and pass. abort_handover fails because its case cannot occur in this design (Known issues) | `make test-top` |
+| top-level tests, all options 0 | bit-exact | 26 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 6 abort tests, 4 windowed tests whose jobs complete invalid (window_queued_hits, window_reuse, window_cover, window_abort_misses) and the 6 rotation and V-middle tests. All are bit-exact and pass, abort_job_end and abort_handover_posts reaching their drain cases | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass on this release's RTL (489,795 and 1,054,222 cycles, 489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
@@ -129,16 +129,6 @@ with its reason.
   manager), so it takes every hand-over's count add in the cycle it is
   offered and no drain can take an add offered before it (0 of 445 adds
   waited in the windowed tests). The test is kept for a port that waits.
-- abort_job_end and abort_handover_posts reach their cases but fail on the
-  drain rule, so both are listed in `TOP_KNOWN_FAILING`. With the abort
-  timed to the cycle, 4 of 12 drains of abort_job_end took a job-end marker
-  pushed after they began and 3 of 8 drains of abort_handover_posts took the
-  posts of a committed hand-over pushed in them. When the drain bit rises in
-  the cycle a hand-over first offers its slot count add (2 and 1 drains),
-  the add is taken at that edge and its posts go to the cores in the drain,
-  where the specification has the hand-over offer no add. Records, outputs
-  and the jobs behind stay correct. This looks like a fault of the tile
-  manager's post stage and is left for the RTL (Verification, Testbench).
 - Target 2 is met in utilization and bytes with one head (89.52% at 1.0484
   times the byte minimum, `CIT_PERF_HEADS=1 make perf`), but `perf_window`
   fails on the quantizer's service in the job, 1,206.1 cycles per d = 128 KV
