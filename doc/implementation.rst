@@ -2265,8 +2265,9 @@ The part run before and after:
      - 56,670 and 5,928
 
 The flop bits come from ``scripts/area_operators.py`` on the RTL of each
-commit. The arrays left are the packer's write queue (4,384 bits), the
-turn's output queue (1,096) and the work queue (448). The lane bounds of the
+commit. The arrays left in that run are the packer's write queue (4,384
+bits, on macros since then, see Queues on macros), the turn's output queue
+(1,096) and the work queue (448). The lane bounds of the
 landing snoop and the rotation row buffer count as registers, because they
 have a reset or whole-word writes. The after run includes no change of the
 packer's queue. The 21 new macros are 16 ``fakeregfile_128x64`` and 5

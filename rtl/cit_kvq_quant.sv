@@ -32,7 +32,7 @@ module cit_kvq_quant
     input  logic                                        pack_ready
 );
 
-  localparam int unsigned WRITE_DEPTH = 16;  // stays within the flop array limit
+  localparam int unsigned WRITE_DEPTH = 16;  // packer write queue, on macros (cit_fifo_ram)
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
   // pick, operands, subtract, multiply, round and clamp
   localparam int unsigned LANE_LATENCY = FP_ADD_LATENCY + FP_MUL_LATENCY + 3;
