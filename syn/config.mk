@@ -68,4 +68,9 @@ ifeq ($(DESIGN_NAME),cit_gbuf_bank)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cit_gbuf_bank_macros.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:0-100 -exclude right:0-100
 CORE_UTILIZATION           = 30
+
+# Hold repair at the clock tree and after global route aims 10 ps above zero (in ps, the
+# platform's time unit). Without it, hold at BC fell 1.9 ps between global route and the
+# extracted layout, onto the write data of the macro that the clock reaches last.
+export HOLD_SLACK_MARGIN   = 10
 endif
