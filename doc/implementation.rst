@@ -2236,24 +2236,35 @@ side edge, with the clock, enable, write enable and address at its top, so
 in both orientations the clock pin lies at the top, towards the flops. The
 pins of the unit stay off the bottom edge and the lowest 100 um of the
 sides. The core is at 30% utilization for this unit, a square of 196 um, to
-make the channels that wide.
+make the channels that wide. That attempt routed every net with no DRC
+violation and met setup (+1,306.1 ps at WC), but missed hold at BC by 1.7 ps
+on seven paths from ``xbar_bank_wdata_s1`` to ``wd_in`` of ``g_row[0]``.
+Global route had left +0.2 ps of hold, and the extracted layout lost the
+rest.
 
-* The clock tree step found no hold violation and inserted no buffer.
-* Global route repaired 66 hold endpoints with 74 buffers, and left +0.2 ps
-  of hold and +1,204.4 ps of setup.
-* The detailed route needed six iterations (721, 95, 25, 1, 1 and 0
-  violations), 32 minutes and 8.8 GB. Every net is routed, with no DRC
+The fourth attempt, in this round, passes. It keeps the same floorplan and
+sets ``HOLD_SLACK_MARGIN`` to 10 ps for this unit only (``syn/config.mk``),
+so the hold repair at the clock tree and after global route aims 10 ps above
+zero.
+
+* The clock tree step found no endpoint below the margin and inserted no
+  buffer.
+* Global route found 89 hold endpoints below the margin, the worst at
+  -19.0 ps, and left +10.4 ps of hold after 136 buffers (74 at the third
+  attempt).
+* The detailed route needed six iterations (710, 64, 29, 2, 2 and 0
+  violations), 20 minutes and 9.1 GB. Every net is routed, with no DRC
   violation.
-* On the final layout setup is met at both corners (+1,306.1 ps at WC) and
-  hold at WC (+41.6 ps). Hold at BC misses by 1.7 ps on seven paths from
-  ``xbar_bank_wdata_s1`` to ``wd_in`` of ``g_row[0]``. The clock reaches
-  that macro 33 ps after the flop that the input delays refer to, and the
-  macro's hold time is 50 ps.
+* On the final layout setup is met at both corners (+1,306.2 ps at WC and
+  +1,619.1 ps at BC) and hold at WC (+41.5 ps). Hold at BC is +3.7 ps, on
+  ``xbar_bank_wdata_s1[164]`` to ``wd_in[164]`` of ``g_row[0]``, where the
+  clock reaches the macro at 163.2 ps against 130.2 ps at the reference flop
+  and the macro's hold time is 50 ps.
 
-The run is missed after three attempts, with -1.7 ps at BC as its best. The
-2 ps lost between global route and the extracted layout could be covered
-by a hold margin for the repair (``HOLD_SLACK_MARGIN`` of the flow), which
-was not run.
+Hold at BC fell 6.7 ps between global route and the extracted layout, more
+than the 1.9 ps of the third attempt, so the 10 ps margin leaves little to
+spare. A change to the floorplan or the clock tree of this unit must be
+checked again at BC.
 
 ``cit_dma`` (31,091 cells) missed for the third time. The run was made on main
 at e541185 in a separate checkout, on the RTL with the reset fixes (Gate
