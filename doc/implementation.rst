@@ -2167,18 +2167,19 @@ Results
 ~~~~~~~
 
 The table below is the output of ``make pnr-table`` at the deadline of this
-round, with the rows of earlier rounds added by hand. The machine has 8 cores
-and 24 GB, shared with synthesis runs and Verilator builds at a load average
-of 11 to 14. The runs of this round used ``SYN_CORES=3`` (``cit_gbuf_bank``)
-or 4.
+round, with the rows of earlier runs added by hand. The machine has 8 cores
+and 24 GB, shared with synthesis runs and Verilator builds. The runs of this
+round used ``SYN_CORES=3``, at most two at once.
 
-* The rows of ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
-  ``cit_recip`` and ``cit_gbuf_slots`` are copied from the tables of earlier
-  rounds. None of their sources has changed since, and their run folders
-  are not in this build folder.
-* The ``cit_dma`` row is the third attempt, run on main at e541185 in a
-  separate checkout.
-* The other rows were made in this round from this branch.
+* The rows of ``cit_gbuf_bank``, ``cit_cmd_abort``, ``cit_cmd_track``,
+  ``cit_stmu_trav``, ``cit_cmd_regs`` (default) and ``cit_stmu_agen`` were
+  made in this round from this branch. The last two were still in the
+  detailed route when the table was taken.
+* Every other row is copied from the table of earlier runs. The rows of
+  ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
+  ``cit_recip`` and ``cit_gbuf_slots`` come from rounds before that. The
+  ``cit_dma`` row is its third attempt, run on main at e541185 in a
+  separate checkout. Their run folders are not in this build folder.
 
 .. code-block:: text
 
@@ -2189,15 +2190,15 @@ or 4.
    cit_fp32_mul      default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
    cit_recip         default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
    cit_gbuf_slots    default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
-   cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5259/0           0    526/526      +1306.1      -1.7         37          8.8          FAIL: hold BC -1.7
+   cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5321/0           0    526/526      +1306.2      +3.7         26          9.1          pass
    cit_post_recip    default  part of cit_post      30493 + 8 macros    31321/0          0    602/602      +671.5       +5.9         103         10.3         pass
    cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            9           0.7          FAIL: no final report, stopped in 5_2_route
    cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
    cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd_regs      default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_regs      default  part of cit_cmd       4650                -                -    -            -            -            4           0.6          FAIL: no final report, stopped in 5_2_route
    cit_cmd_regs      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd_track     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd_abort     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_track     default  part of cit_cmd       2340                2726/0           0    545/545      +1236.5      +37.7        4           2.0          pass
+   cit_cmd_abort     default  part of cit_cmd       23051               25688/0          0    90/90        +260.0       +39.3        98          9.6          pass
    cit_sas_intake    default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas_issue     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas_dispatch  default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
@@ -2205,13 +2206,13 @@ or 4.
    cit_sas_kvbuf     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas_qbuf      default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_kvq_lane      default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu_agen     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu_trav     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_agen     default  part of cit_stmu      25476               -                -    -            -            -            11          1.0          FAIL: no final report, stopped in 5_2_route
+   cit_stmu_trav     default  part of cit_stmu      1991                3129/0           0    832/832      +1199.7      +39.7        5           1.8          pass
    cit_stmu_issue    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_wtrav    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_post     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_resid    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 6 of 28 runs pass
+   pnr: 10 of 28 runs pass
 
 The result column names the checks that failed. ``make pnr-table`` counts a
 row that it cannot read as a failure, so the copied rows count as not run in
@@ -2308,14 +2309,34 @@ past 40,000 cells. Both runs were stopped in placement once synthesis had
 given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
 laid out (Sizes), and the rest of their logic is not.
 
-The minimal ``cit_rfu_rfe`` (14,455 cells) was started at 03:06 after
-``cit_post_recip`` and was still running when the table was taken. Its
-detailed route had been through three iterations (4,169, 606 and 481
-violations) at 03:45.
-``cit_kvq_lane`` and the parts of ``cit_cmd``, ``cit_sas`` and ``cit_stmu``
-were not run, for time. Of these parts only ``cit_cmd_ring`` has been
-synthesized (37,068 cells, +853.8 ps of setup at WC, ``make synth
-UNIT=cit_cmd_ring``), so the rest have no cell count yet.
+``cit_cmd_abort`` (23,051 cells) passes, with +86.2 ps of hold at WC and
++849.7 ps of setup at BC. Most of its cells are the 4,096 pending bits with
+their set and clear decoders and the lookup multiplexer. Neither the clock
+tree step nor global route found a hold violation. The detailed route needed
+five iterations (11,345, 2,035, 1,480, 50 and 0 violations), 84 minutes and
+9.6 GB at 40% utilization. The worst setup path at WC (+260.0 ps, 16 levels)
+runs through the unit without a flop, from ``ring_abort_lookup_index``
+through the lookup into ``abort_ring_lookup_pending``.
+
+``cit_cmd_track`` (2,340 cells) and ``cit_stmu_trav`` (1,991 cells) pass in
+4 and 5 minutes, with no hold repair at the clock tree or after global route.
+
+* ``cit_cmd_track`` has +1,396.8 ps of setup at BC and +54.7 ps of hold at
+  WC. The router needed four iterations (396, 39, 23 and 0 violations).
+* ``cit_stmu_trav`` has +1,417.9 ps of setup at BC and +58.4 ps of hold at
+  WC. The router needed four iterations (399, 15, 12 and 0 violations).
+
+``cit_cmd_regs`` (4,650 cells, default build) was started at 21:28 and
+``cit_stmu_agen`` (25,476 cells) at 21:25. Both were still in the detailed
+route when the table was taken, so their rows show where they were.
+
+The minimal ``cit_rfu_rfe`` (14,455 cells) was still running when the table
+of an earlier round was taken, in the third iteration of its detailed route,
+and has not been run again. The minimal ``cit_cmd_regs``, both builds of
+``cit_cmd_ring``, ``cit_stmu_issue``, ``cit_stmu_wtrav``, ``cit_stmu_post``,
+``cit_stmu_resid``, ``cit_kvq_lane`` and the parts of ``cit_sas`` were not
+run, for time. ``cit_cmd_ring`` has been synthesized (37,068 cells,
++853.8 ps of setup at WC, ``make synth UNIT=cit_cmd_ring``).
 
 ``make place UNIT=cit_gbuf`` ran on its own and took 3.5 hours. With the
 crossbar's request queues it misses by 482.0 ps at WC on four endpoints, all
