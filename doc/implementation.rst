@@ -2173,7 +2173,7 @@ round used ``SYN_CORES=3``, at most two at once.
 
 * The rows of ``cit_gbuf_bank``, ``cit_cmd_abort``, ``cit_cmd_track``,
   ``cit_stmu_trav``, ``cit_cmd_regs`` (default) and ``cit_stmu_agen`` were
-  made in this round from this branch. The last two were still in the
+  made in this round from this branch. ``cit_stmu_agen`` was still in the
   detailed route when the table was taken.
 * Every other row is copied from the table of earlier runs. The rows of
   ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
@@ -2195,7 +2195,7 @@ round used ``SYN_CORES=3``, at most two at once.
    cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            9           0.7          FAIL: no final report, stopped in 5_2_route
    cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
    cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd_regs      default  part of cit_cmd       4650                -                -    -            -            -            4           0.6          FAIL: no final report, stopped in 5_2_route
+   cit_cmd_regs      default  part of cit_cmd       4650                5817/0           0    355/355      +1129.9      +35.1        14          2.8          pass
    cit_cmd_regs      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_cmd_track     default  part of cit_cmd       2340                2726/0           0    545/545      +1236.5      +37.7        4           2.0          pass
    cit_cmd_abort     default  part of cit_cmd       23051               25688/0          0    90/90        +260.0       +39.3        98          9.6          pass
@@ -2212,7 +2212,7 @@ round used ``SYN_CORES=3``, at most two at once.
    cit_stmu_wtrav    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_post     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_resid    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 10 of 28 runs pass
+   pnr: 11 of 28 runs pass
 
 The result column names the checks that failed. ``make pnr-table`` counts a
 row that it cannot read as a failure, so the copied rows count as not run in
@@ -2326,9 +2326,12 @@ through the lookup into ``abort_ring_lookup_pending``.
 * ``cit_stmu_trav`` has +1,417.9 ps of setup at BC and +58.4 ps of hold at
   WC. The router needed four iterations (399, 15, 12 and 0 violations).
 
-``cit_cmd_regs`` (4,650 cells, default build) was started at 21:28 and
-``cit_stmu_agen`` (25,476 cells) at 21:25. Both were still in the detailed
-route when the table was taken, so their rows show where they were.
+``cit_cmd_regs`` (4,650 cells, default build) passes in 14 minutes, with
++35.1 ps of hold at BC and +1,129.9 ps of setup at WC.
+
+``cit_stmu_agen`` (25,476 cells) was started at 21:25 and was still in the
+first iteration of its detailed route when the table was taken, so its row
+shows where it was.
 
 The minimal ``cit_rfu_rfe`` (14,455 cells) was still running when the table
 of an earlier round was taken, in the third iteration of its detailed route,
