@@ -103,7 +103,7 @@ issues.
 | `cit_rfu` and `cit_post` own logic, score and row-group buffers on register-file macros through the shared pair bank (`cit_pair_bank`; the row above is from before the macros) | reported | `cit_rfu` 112,361 cells and 32 macros (493,697 and 24 in flops), +559.7 ps setup at WC, +19.1 ps hold at BC; `cit_post` 92,804 cells and 17 macros (464,629 and 8 in flops), +994.1 ps, -2.0 ps hold at BC on the inverse RAM's address pins before clock-tree synthesis. Before the shared module: 113,957 and 92,813 cells, +629.9 and +1,039.7 ps, on the same worst paths, which do not pass through the buffers. Flop-array bits 5,376 and 9,468 (70,912 and 77,052 in flops) | `make synth-part UNIT=cit_rfu`, `UNIT=cit_post` |
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 1,782,222 cells and 205 macros (2,533,778 and 188 before the RFU and Post buffers moved to macros); minimal build +25.4 / +2.4 ps, 1,620,443 cells and 204 macros | `make synth UNIT=cit_core`, `SYN_BUILD=minimal` |
 | `cit_top` linked, four core models, both builds | no negative slack at 2,500 ps | default build +156.6 ps setup at WC (the zero threshold register of `cit_cmd` into the four cores), -2.0 ps hold at BC on the data pins of a `cit_kvq` RAM before clock-tree synthesis, 8,519,085 cells and 901 macros (11,482,228 and 833 before the RFU and Post buffers moved to macros). Minimal build +296.7 ps setup at WC (the performance counter adds of `cit_cmd`), -2.0 ps hold at BC on the same RAM, 7,761,989 cells and 897 macros (10,693,425 before). `cit_kvq` is linked from its netlist of cb8f939, whose drain age constant is shorter than in this RTL | `make synth UNIT=cit_top`, `SYN_BUILD=minimal`, with `SYN_IMPORT` (Implementation, Whole block) |
-| layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | met for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_post_recip` (+671.5 / +5.9 ps), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps) and `cit_fp32_mul` (+565.5 / +50.1 ps): every net routed, 0 DRC. `cit_gbuf_bank` with its macros placed by script: every net routed, 0 DRC, +1,306.1 ps setup at WC, -1.7 ps hold at BC (missed after three attempts). `cit_dma` passed global route (+449.2 / +40.7 ps), and its detailed route was stopped twice for memory (third attempt, missed). The minimal `cit_rfu_rfe` was still running at the time of writing. `cit_cmd`, `cit_sas` and `cit_stmu` are laid out by their parts, and none of those runs was made. 19 of the 28 runs were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
+| layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | 11 of the 28 runs pass: every net routed, 0 DRC, every port with both delays, for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_post_recip` (+671.5 / +5.9 ps), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_gbuf_bank` with its macros placed by script and a 10 ps hold margin in the repair (+1,306.2 / +3.7 ps; -1.7 ps hold without the margin), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps), `cit_fp32_mul` (+565.5 / +50.1 ps), `cit_cmd_abort` (+260.0 / +39.3 ps), `cit_cmd_regs` (+1,129.9 / +35.1 ps), `cit_cmd_track` (+1,236.5 / +37.7 ps) and `cit_stmu_trav` (+1,199.7 / +39.7 ps). `cit_dma` passed global route (+449.2 / +40.7 ps) and its detailed route was stopped twice for memory (missed after three attempts). The minimal `cit_rfu_rfe` (an earlier round) and `cit_stmu_agen` did not finish, and 14 runs (`cit_cmd_ring` in both builds, the minimal `cit_cmd_regs`, the six `cit_sas` parts, `cit_kvq_lane` at 4 lanes and four `cit_stmu` parts) were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
 | gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | `cit_cmd` (71,467 cells): pass, 12,264 cycles, with a clocked model of the reset flop `DFFASRHQNx1` (`dv/gate/cit_gate_dffasr.v`). The platform's model of that flop races in Verilator (two flops of a chain move on one clock edge; Icarus simulates it right), so the earlier results with `cit_dma` (pass) and `cit_cmd` (fail) do not count, and `cit_dma` was not run again with the clocked model | `make gate-test UNIT=cit_cmd` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells) and with `cit_cmd` at gate level (71,467 cells), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd` |
 
@@ -175,23 +175,27 @@ with its reason.
   later, and the placement has not been run again. The allocation ready is a
   flop, so a request for a class without a free slot waits one more cycle and
   two allocations are at least two cycles apart.
-- Layout is met for six of the 28 runs of `make pnr`: `cit_recip`,
-  `cit_post_recip`, `cit_gbuf_slots`, `cit_rfu_rfe`, `cit_fp32_add` and
-  `cit_fp32_mul`. `cit_gbuf_bank` missed after three attempts. With its
-  macros placed by script (`syn/cit_gbuf_bank_macros.tcl`) it is routed with
-  no DRC violation and meets setup, but hold at BC misses by 1.7 ps on the
-  write data into one macro, whose clock arrives 33 ps after the flop that
-  the input delays refer to. A hold margin for the repair after global route
-  was not tried. `cit_dma` missed after three attempts. Its detailed route
-  needs about 9 GB for about three hours, and on this shared machine it was
-  stopped twice in its first iteration when memory ran short, so its figures
-  after global route (+449.2 / +40.7 ps) are its best. The minimal
-  `cit_rfu_rfe` was still running at the time of writing. `cit_kvq_lane` at
-  4 of 16 lanes and the parts of `cit_cmd`, `cit_sas` and `cit_stmu` (80,000
-  to 150,000 cells, laid out by their parts, see Implementation, Layout) were
-  not run, for time. `cit_rfu_rowsum` and `cit_post_scale` (45,207 and
-  59,663 cells, past 40,000) are covered only by the FP32 adder, multiplier
-  and reciprocal inside them.
+- Layout is met for 11 of the 28 runs of `make pnr` (Implementation, Layout):
+  `cit_recip`, `cit_post_recip`, `cit_gbuf_slots`, `cit_gbuf_bank`,
+  `cit_rfu_rfe`, `cit_fp32_add`, `cit_fp32_mul`, `cit_cmd_abort`,
+  `cit_cmd_regs`, `cit_cmd_track` and `cit_stmu_trav`. `cit_gbuf_bank` passes
+  with a 10 ps hold margin in the flow's repair (`HOLD_SLACK_MARGIN` for that
+  unit in `syn/config.mk`) at +3.7 ps hold at BC, so the margin leaves little
+  to spare on the write data into the macro whose clock arrives 33 ps after
+  the launching flop. `cit_dma` missed after three attempts. Its detailed
+  route needs about 9 GB for about three hours, and on this shared machine it
+  was stopped twice in its first iteration when memory ran short, so its
+  figures after global route (+449.2 / +40.7 ps) are its best. The minimal
+  `cit_rfu_rfe` did not finish in an earlier round and was not run again, and
+  `cit_stmu_agen` was still routing at the time of writing. `cit_cmd_ring`
+  (both builds), the minimal `cit_cmd_regs`, the parts of `cit_sas`,
+  `cit_kvq_lane` at 4 of 16 lanes and `cit_stmu_issue`, `cit_stmu_wtrav`,
+  `cit_stmu_post` and `cit_stmu_resid` were not run, for time.
+  `cit_rfu_rowsum` and `cit_post_scale` (45,207 and 59,663 cells, past 40,000)
+  are covered only by the FP32 adder, multiplier and reciprocal inside them.
+  No part changed in this release (the tile manager's post stage, the
+  quantizer's tables, the shared pair bank of the RFU and Post) has been laid
+  out.
 - The gate-level smoke test passes with `cit_cmd` only. The ASAP7 model of
   the reset flop `DFFASRHQNx1_ASAP7_75t_R` races in Verilator, so data crosses
   two of these flops on one clock edge (Implementation, Gate level). `make
