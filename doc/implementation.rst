@@ -3079,18 +3079,20 @@ After the fixes, ``make lint``, ``make elab``, ``make test-dma`` (seeds 1 to
 Not run
 -------
 
-* ``make synth UNIT=cit_top`` did not run to the end for either build. Of
-  its parts, ``cit_fmcu_dpu``, ``cit_fmcu``, ``cit_stmu`` and ``cit_cmd`` were
-  synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
-  stopped or not started (Whole block, What did not finish). The top level elaborates, and
-  no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout passes for ``cit_fp32_add``, ``cit_fp32_mul``, ``cit_recip``,
-  ``cit_gbuf_slots`` and the default ``cit_rfu_rfe``. ``cit_gbuf_bank`` is
-  routed with no DRC violation but misses hold at BC by 1.7 ps.
-  ``cit_dma`` reached detailed route, where it was stopped for memory, and
-  most parts of the units past 40,000 cells were not run (Layout, Results).
-  ``cit_fmcu_dpu`` and ``cit_cmd`` were placed in an earlier round. The
-  clock tree of ``cit_fmcu_dpu`` was built only for its earlier version.
-* At gate level the reset check passes with ``cit_dma`` and ``cit_cmd``. The
-  smoke test with either netlist has not been run since the flop model was
-  replaced (Gate level, Results).
+* ``make synth UNIT=cit_top`` links the unit netlists and times them with a
+  timing model per core (Whole block). Its ``cit_kvq``, ``cit_stmu``,
+  ``cit_rfu`` and ``cit_post`` netlists are from before this release's queue
+  and table moves and the shared pair bank, and the link was not run again
+  with them. The parts themselves were synthesized on this release's RTL
+  (Area), except ``cit_kvq`` after its packer queue moved.
+* Layout passes for 11 of the 28 runs of ``make pnr`` (Layout, Results).
+  ``cit_dma`` reached detailed route, where it was stopped for memory. The
+  minimal ``cit_rfu_rfe`` and ``cit_stmu_agen`` did not finish, and the
+  parts of ``cit_sas``, ``cit_cmd_ring``, ``cit_kvq_lane`` and four parts of
+  ``cit_stmu`` were not run. No part changed in this release has been laid
+  out.
+* At gate level the reset check passes with ``cit_dma``, ``cit_cmd`` and
+  ``cit_pquant``. The smoke test with the clocked models of every flop
+  passes with ``cit_dma``. The passes of ``cit_cmd`` and ``cit_sas`` are
+  from the earlier set-up, and the other units were not run (Gate level,
+  Results).
