@@ -3083,8 +3083,10 @@ Not run
   timing model per core (Whole block). Its ``cit_kvq``, ``cit_stmu``,
   ``cit_rfu`` and ``cit_post`` netlists are from before this release's queue
   and table moves and the shared pair bank, and the link was not run again
-  with them. The parts themselves were synthesized on this release's RTL
-  (Area), except ``cit_kvq`` after its packer queue moved.
+  with them. The parts themselves were synthesized after those changes
+  (Area), except ``cit_kvq`` after its packer queue moved and ``cit_stmu``
+  after its post stage began to read the drain bit at a hand-over's first
+  offer.
 * Layout passes for 11 of the 28 runs of ``make pnr`` (Layout, Results).
   ``cit_dma`` reached detailed route, where it was stopped for memory. The
   minimal ``cit_rfu_rfe`` and ``cit_stmu_agen`` did not finish, and the
