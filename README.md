@@ -158,6 +158,14 @@ with its reason.
   test-kvq`). The 8-head run gives the same picture: 89.83% at 1.0484 times
   the byte minimum, 1,205.7 cycles per KV tile, 8,370 items queued at 532.0
   cycles and 6,222 cold at 698.1 (`make perf`, perf_window).
+- Two arrays of 2 Kbit or more stay in flops in the quantizer (Implementation,
+  Area, Quantizer tables). The rotation row buffer (8 x 256 bits) has an
+  access that fits the 1R1W register file, and moving it would save about 800
+  um2, but it was not moved, for time. The landing snoop's V bounds (32,768
+  bits, 275,610 cells of `cit_kvq`'s 468,406) need two reads, a write and a
+  whole-slot clear per cycle without stalling the DMA, and putting them on
+  register files needs two copies, valid bits and a bypass, a redesign that
+  was not made.
 - The whole block is timed before placement and through timing models.
   `make synth UNIT=cit_top` links the unit netlists and times them in
   OpenSTA with a timing model per core, because the 8.5-million-cell block
