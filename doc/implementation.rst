@@ -2231,7 +2231,7 @@ Arrays left in flops:
        become the macro's. It would take 4 ``fakeregfile_64x64`` at an
        eighth of their depth (about 917 um2) against 11,555 cells (2,304
        flops) for the buffer and its read register, about 1,700 um2. Not
-       moved in this round.
+       moved, for time.
 
 The rotation row buffer therefore still breaks the rule. Its move saves
 about 800 um2 and puts the macro's 218 ps clock-to-output ahead of the
