@@ -81,7 +81,7 @@ listed under Known issues with its reason.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,627 busy cycles) on this release's RTL, bit-exact, key sets of all 32,768 query rows checked, with the rotation and the V middles (FMCU latency 14), 52 minutes of simulation. One pass (one head, 512 queries) takes 144,714 busy cycles (90.57%) on both, and the full run was not repeated on this release's RTL | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,627 busy cycles) on the RTL of 4b3b0a5, bit-exact, key sets of all 32,768 query rows checked, with the rotation and the V middles (FMCU latency 14), 52 minutes of simulation. One pass (one head, 512 queries) takes 144,714 busy cycles (90.57%) on 4b3b0a5 and on this release's RTL, and the full run was not repeated on this release's RTL | `make perf`; the pass with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
 | target 2: windowed utilization and DRAM bytes, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128 | at least 80%, within 1.15 times the minimum | 8 heads: 89.83% (met; 18,676,862 busy cycles), DRAM bytes 1.0484 times the minimum for 30 KV slots (272,629,760 against 260,046,848, compulsory 100,663,296, met), bit-exact, key sets of 131,072 query rows checked, 77 minutes of simulation, on the RTL of 4b3b0a5 (before this release's queue and table moves and the hand-over change). One head (`CIT_PERF_HEADS=1`): 89.52% (2,342,683 busy cycles), 1.0484 times the minimum (34,078,720 against 32,505,856), 16,384 query rows checked, the same cycles and bytes on 4b3b0a5 and on this release's RTL. Both with two KV slots kept out of residency and the quantizer's share of the buffer banks (73.48% and 1.0000 with one head before). The quantizer's service in the job is 1,205.7 cycles per KV tile with 8 heads and 1,206.1 with one (budget 1,024, missed; 1,243.7 before), so `perf_window` fails on it (Known issues) | `make perf` (perf_window); `CIT_PERF_HEADS=1 make perf` |
 | quantizer service per d = 128 KV tile, unit test | at most 1,024 cycles | 1,018.1 with every tile landed ahead (worst tile 1,028), 1,068.2 with each tile landing while the item ahead reads, at read latency 5, with the rotation and the V middles. Joined to the global buffer with four cores copying KV slots (3.1 words per cycle): 1,016.1 for the 25 of 30 tiles that landed ahead, 1,027.1 over all 30, 1,070.7 landing just in time; the arbitration before gave 1,271.1 | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head, 4.1% to 5.2% mean (missed), with the rotation of Q and K and the V middles; the plain scheme of the last release gave 5.99% to 8.06% on the same inputs | `make error-bound` |
@@ -89,7 +89,7 @@ listed under Known issues with its reason.
 | top-level tests, default build | bit-exact | 60 tests: 27 dense (register rules, ring control, bus errors including EXOKAY, descriptor fields, softmax scale corners, reset with writes in flight, address wrap and address range among them), 10 windowed (hits on unread tiles, every KV slot held or unread, evicted tiles fetched again, a window over the whole grid, an abort with misses in flight among them), 2 INT8-output, 15 abort and 6 rotation and V-middle tests (outlier lanes, skewed V, partial tiles, odd head counts at d = 64, non-finite and overflow flags, all-zero tiles). The stream monitor checks every test, with the drain rule of Microarchitecture, Tile manager. All are bit-exact. abort_job_end and abort_handover_posts reach their drain cases (a job-end marker pushed after its tag's drain began, the posts of a committed hand-over pushed in the drain) and pass. abort_handover fails because its case cannot occur in this design (Known issues) | `make test-top` |
 | top-level tests, all options 0 | bit-exact | 26 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 6 abort tests, 4 windowed tests whose jobs complete invalid (window_queued_hits, window_reuse, window_cover, window_abort_misses) and the 6 rotation and V-middle tests. All are bit-exact and pass, abort_job_end and abort_handover_posts reaching their drain cases | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
-| Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass on this release's RTL (489,795 and 1,054,222 cycles, 489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` |
+| Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass on the RTL of 4b3b0a5, not repeated on this release's (489,795 and 1,054,222 cycles, 489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse, crossbar write head waits) | proved at small sizes | 18 of 18 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
