@@ -2897,7 +2897,8 @@ because it drives the AXI4-Lite outputs and ``irq``. The netlists are those of
 synthesis, and no whole unit has passed layout yet (Layout, Results). The
 ``gate-test`` results were made with the earlier set-up, in which only
 ``DFFASRHQNx1`` had a clocked model and every other flop used the platform's
-primitive.
+primitive, except the second result of ``cit_dma``, which uses the clocked
+models of every sequential cell.
 
 .. list-table::
    :header-rows: 1
@@ -2908,7 +2909,7 @@ primitive.
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,091
-     - pass, bit-exact (12,264 cycles)
+     - pass, bit-exact (12,264 cycles), with both set-ups
      - pass, every control output known through reset and the 64 cycles
        after it
    * - ``cit_cmd``
@@ -2963,8 +2964,9 @@ and the flop models of ``gate-test``, without the bound checker, and run as
 ``make gate-test UNIT=cit_pquant`` was not run again with the new models,
 because its build of about 9.5 GB did not fit in the time left, so the
 ``cit_pquant`` row above still shows the failure of the earlier set-up. The
-passes of ``cit_dma``, ``cit_cmd`` and ``cit_sas`` above were made with the
-earlier set-up and were not repeated with the new models.
+passes of ``cit_cmd`` and ``cit_sas`` above were made with the earlier
+set-up and were not repeated with the new models. ``cit_dma`` was run again
+with them and passes, bit-exact in the same 12,264 cycles.
 
 With the platform's cell models the ``cit_cmd`` netlist does not behave as
 its RTL. We ran test
