@@ -592,14 +592,14 @@ flow, and each was timed again here as a part:
      - e541185
      - ``make synth-part UNIT=cit_post`` in another build folder
    * - ``cit_kvq``
-     - cb8f939 of branch ``wt-kvqt``, the timing fix of the quantizer on
-       e541185, with the same ports
+     - cb8f939, the timing fix of the quantizer on e541185, with the same
+       ports
      - ``make synth-part UNIT=cit_kvq``
 
 The two flat runs read the same sources, configuration and parameters as a
 part run of a unit without parts. Every other netlist was synthesized here
-from e541185 (branch ``wt-synth``, whose later commits change only the flow
-scripts and documents).
+from e541185 (the commits after it on that line of work change only the
+flow scripts and documents).
 
 The links were then made again on the RTL of e8e9dc9, which changes
 ``cit_gbuf`` (registered decrement inputs, the quantizer's bank share),
