@@ -91,7 +91,7 @@ listed under Known issues with its reason.
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass on the RTL of 4b3b0a5, not repeated on this release's (489,795 and 1,054,222 cycles, 489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` |
 | unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
-| formal proofs (DMA trackers, slot allocator, FIFO, scheduler tag order and buffer reuse, crossbar write head waits) | proved at small sizes | 18 of 18 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
+| formal proofs (DMA trackers, slot allocator, FIFO, RAM-backed FIFO at depths 2 to 6, scheduler tag order and buffer reuse, crossbar write head waits) | proved at small sizes | 23 of 23 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.2% of branches, every cover point hit | `make coverage` |
 | simulation rate, whole block with harness and model | reported | about 2,400 cycles per second with the stream monitor (window tests) | `make test-top` |
