@@ -90,7 +90,7 @@ listed under Known issues with its reason.
 | top-level tests, all options 0 | bit-exact | 26 tests: 10 dense (options_invalid and address_range among them; windowed and INT8-output descriptors complete invalid and move no data), 6 abort tests, 4 windowed tests whose jobs complete invalid (window_queued_hits, window_reuse, window_cover, window_abort_misses) and the 6 rotation and V-middle tests. All are bit-exact and pass, abort_job_end and abort_handover_posts reaching their drain cases | `make test-top-minimal` |
 | window key sets: NumPy against the model, 26 shapes | equal | equal | `make test-keysets` |
 | Lq = 32,768 and Lk = 32,768 jobs | bit-exact | both pass on the RTL of 4b3b0a5, not repeated on this release's (489,795 and 1,054,222 cycles, 489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` |
-| unit tests (FP32 primitives, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
+| unit tests (FP32 primitives, RAM-backed FIFO, DMA, global buffer, tile manager, quantizer, rotation, FMCU, P quantizer, RFU, Post, model) | self-checking | all pass | `make test` |
 | formal proofs (DMA trackers, slot allocator, FIFO, RAM-backed FIFO at depths 2 to 6, scheduler tag order and buffer reuse, crossbar write head waits) | proved at small sizes | 23 of 23 pass, each property also a concurrent assertion; the DMA write proof at its full 16 trackers also passes (`make formal-dma_wr_full`, outside CI for its 1,010 s) | `make formal` |
 | mutants (deliberate test bugs), every row of `dv/mutants.tsv` | killed | 45 rows, none waived: all killed | `make mutants` |
 | code coverage of the RTL, default build | 90% of lines and branches, cover points hit | 99.1% of lines and 98.2% of branches, every cover point hit | `make coverage` |
