@@ -2897,8 +2897,8 @@ because it drives the AXI4-Lite outputs and ``irq``. The netlists are those of
 synthesis, and no whole unit has passed layout yet (Layout, Results). The
 ``gate-test`` results were made with the earlier set-up, in which only
 ``DFFASRHQNx1`` had a clocked model and every other flop used the platform's
-primitive, except the second result of ``cit_dma``, which uses the clocked
-models of every sequential cell.
+primitive, except the second results of ``cit_dma`` and ``cit_pquant``,
+which use the clocked models of every sequential cell.
 
 .. list-table::
    :header-rows: 1
@@ -2922,9 +2922,11 @@ models of every sequential cell.
      - not run
    * - ``cit_pquant``
      - 118,104 and 8 ``fakeregfile_64x64``
-     - fail, 4,085 output values differ. The job completes and the
-       counters match. Job 0xc170001, row 0 at 0x120001d000 gave 0x3db9
-       0xbdd5 0xbdd9 0x3d1a where 0x3e7b 0xbd70 0xbe64 0x3daa was expected
+     - with the earlier set-up: fail, 4,085 output values differ. The job
+       completes and the counters match. Job 0xc170001, row 0 at
+       0x120001d000 gave 0x3db9 0xbdd5 0xbdd9 0x3d1a where 0x3e7b 0xbd70
+       0xbe64 0x3daa was expected. With the clocked models of every
+       sequential cell: pass, bit-exact (12,264 cycles), build 38 minutes
      - pass, at most 9.46 GB
 
 The ``gate-reset`` rows of ``cit_dma`` and ``cit_cmd`` are from an earlier
@@ -2961,9 +2963,8 @@ and the flop models of ``gate-test``, without the bound checker, and run as
   cycles, with ``+verilator+rand+reset+2`` and seeds 7 and 99 and with
   ``+verilator+rand+reset+0``. Its build took 5 minutes and 2.3 GB.
 
-``make gate-test UNIT=cit_pquant`` was not run again with the new models,
-because its build of about 9.5 GB did not fit in the time left, so the
-``cit_pquant`` row above still shows the failure of the earlier set-up. The
+``make gate-test UNIT=cit_pquant`` with the new models passes, bit-exact in
+12,264 cycles, as the row above gives. The
 passes of ``cit_cmd`` and ``cit_sas`` above were made with the earlier
 set-up and were not repeated with the new models. ``cit_dma`` was run again
 with them and passes, bit-exact in the same 12,264 cycles.
@@ -3097,6 +3098,6 @@ Not run
   out.
 * At gate level the reset check passes with ``cit_dma``, ``cit_cmd`` and
   ``cit_pquant``. The smoke test with the clocked models of every flop
-  passes with ``cit_dma``. The passes of ``cit_cmd`` and ``cit_sas`` are
+  passes with ``cit_dma`` and ``cit_pquant``. The passes of ``cit_cmd`` and ``cit_sas`` are
   from the earlier set-up, and the other units were not run (Gate level,
   Results).
