@@ -74,10 +74,10 @@ This is not release 1.0. Every feature of the table above is built, wired into
 `cit_top` and exercised by top-level tests, and no data corruption or hang is
 known. A release also needs `make pnr` and the gate-level checks to pass, and
 they do not: 11 of the 28 layout runs pass and 17 are missed, unfinished or
-not run, and the gate-level smoke test has valid passes for `cit_dma` and `cit_pquant` only.
-Target 3 and the quantizer's service in the windowed job are missed, and the
-global buffer has not been placed since its timing fix. Each of these is
-listed under Known issues with its reason.
+not run, and the gate-level smoke test has valid passes for `cit_dma` and
+`cit_pquant` only. Target 3 and the quantizer's service in the windowed job
+are missed, and the global buffer has not been placed since its timing fix.
+Each of these is listed under Known issues with its reason.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
