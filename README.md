@@ -169,15 +169,18 @@ with its reason.
   whole-slot clear per cycle without stalling the DMA, and putting them on
   register files needs two copies, valid bits and a bypass, a redesign that
   was not made.
-- The whole block is timed before placement and through timing models.
-  `make synth UNIT=cit_top` links the unit netlists and times them in
-  OpenSTA with a timing model per core, because the 8.5-million-cell block
-  would need about 41 GB. Both builds meet setup at WC (+156.6 ps default,
-  +296.7 ps minimal). Hold at BC misses by 2.0 ps on the data pins of the
-  data queue RAM of the quantizer's match unit, which is left to hold repair
-  after clock-tree synthesis. The `cit_kvq` netlist linked is that of its timing fix, one RTL
-  constant (the drain delay) older than this release, and was not
-  synthesized again for time (Implementation, Whole block).
+- The whole block is timed before placement and through timing models. `make
+  synth UNIT=cit_top` links the unit netlists and times them in OpenSTA with a
+  timing model per core, because the 8.5-million-cell block would need about
+  41 GB. Both builds meet setup at WC (+156.6 ps default, +296.7 ps minimal).
+  Hold at BC misses by 2.0 ps on the data pins of the data queue RAM of the
+  quantizer's match unit, which is left to hold repair after clock-tree
+  synthesis. The link was made before this release's area changes: its
+  `cit_kvq` netlist is that of the quantizer's timing fix, and its `cit_stmu`,
+  `cit_rfu` and `cit_post` netlists hold the pending queue, the quantizer's
+  tables and the pair packing as they were. The parts were synthesized again
+  alone (Implementation, Area), and the link was not run again, for time
+  (Implementation, Whole block).
 - The global buffer has not been placed since its timing fix. Its last
   placement missed by 482.0 ps at WC (`make place
   UNIT=cit_gbuf`, 3.5 hours on the shared machine), on paths from the slot
