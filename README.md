@@ -176,11 +176,11 @@ with its reason.
   Hold at BC misses by 2.0 ps on the data pins of the data queue RAM of the
   quantizer's match unit, which is left to hold repair after clock-tree
   synthesis. The link was made before this release's area changes: its
-  `cit_kvq` netlist is that of the quantizer's timing fix, and its `cit_stmu`,
-  `cit_rfu` and `cit_post` netlists hold the pending queue, the quantizer's
-  tables and the pair packing as they were. The parts were synthesized again
-  alone (Implementation, Area), and the link was not run again, for time
-  (Implementation, Whole block).
+  `cit_kvq` netlist is from before the quantizer's tables moved onto macros,
+  its `cit_stmu` netlist from before the pending queue did, and its `cit_rfu`
+  and `cit_post` netlists from before their pair packing was shared. The parts
+  were synthesized again alone (Implementation, Area), and the link was not
+  run again, for time (Implementation, Whole block).
 - The global buffer has not been placed since its timing fix. Its last
   placement missed by 482.0 ps at WC (`make place
   UNIT=cit_gbuf`, 3.5 hours on the shared machine), on paths from the slot
