@@ -2897,8 +2897,8 @@ because it drives the AXI4-Lite outputs and ``irq``. The netlists are those of
 synthesis, and no whole unit has passed layout yet (Layout, Results). The
 ``gate-test`` results were made with the earlier set-up, in which only
 ``DFFASRHQNx1`` had a clocked model and every other flop used the platform's
-primitive, except the second results of ``cit_dma`` and ``cit_pquant``,
-which use the clocked models of every sequential cell.
+primitive, except the second results of ``cit_dma``, ``cit_cmd`` and
+``cit_pquant``, which use the clocked models of every sequential cell.
 
 .. list-table::
    :header-rows: 1
@@ -2914,7 +2914,7 @@ which use the clocked models of every sequential cell.
        after it
    * - ``cit_cmd``
      - 71,467
-     - pass, bit-exact (12,264 cycles)
+     - pass, bit-exact (12,264 cycles), with both set-ups
      - pass, as for ``cit_dma``
    * - ``cit_sas``
      - 129,048
@@ -2965,9 +2965,9 @@ and the flop models of ``gate-test``, without the bound checker, and run as
 
 ``make gate-test UNIT=cit_pquant`` with the new models passes, bit-exact in
 12,264 cycles, as the row above gives. The
-passes of ``cit_cmd`` and ``cit_sas`` above were made with the earlier
-set-up and were not repeated with the new models. ``cit_dma`` was run again
-with them and passes, bit-exact in the same 12,264 cycles.
+pass of ``cit_sas`` above was made with the earlier set-up and was not
+repeated with the new models. ``cit_dma`` and ``cit_cmd`` were run again
+with them and pass, bit-exact in the same 12,264 cycles.
 
 With the platform's cell models the ``cit_cmd`` netlist does not behave as
 its RTL. We ran test
@@ -3098,6 +3098,6 @@ Not run
   out.
 * At gate level the reset check passes with ``cit_dma``, ``cit_cmd`` and
   ``cit_pquant``. The smoke test with the clocked models of every flop
-  passes with ``cit_dma`` and ``cit_pquant``. The passes of ``cit_cmd`` and ``cit_sas`` are
-  from the earlier set-up, and the other units were not run (Gate level,
-  Results).
+  passes with ``cit_dma``, ``cit_cmd`` and ``cit_pquant``. The pass of
+  ``cit_sas`` is from the earlier set-up, and the other units were not run
+  (Gate level, Results).

@@ -77,10 +77,10 @@ This is not release 1.0. Every feature of the table above is built, wired into
 `cit_top` and exercised by top-level tests, and no data corruption or hang is
 known. A release also needs `make pnr` and the gate-level checks to pass, and
 they do not: 11 of the 28 layout runs pass and 17 are missed, unfinished or
-not run, and the gate-level smoke test has valid passes for `cit_dma` and
-`cit_pquant` only. Target 3 and the quantizer's service in the windowed job
-are missed, and the global buffer has not been placed since its timing fix.
-Each of these is listed under Known issues with its reason.
+not run, and the gate-level smoke test has valid passes for `cit_dma`,
+`cit_cmd` and `cit_pquant` only. Target 3 and the quantizer's service in the
+windowed job are missed, and the global buffer has not been placed since its
+timing fix. Each of these is listed under Known issues with its reason.
 
 | item | requirement | measured | make target |
 |---|---|---|---|
@@ -110,7 +110,7 @@ Each of these is listed under Known issues with its reason.
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 1,782,222 cells and 205 macros (2,533,778 and 188 before the RFU and Post buffers moved to macros); minimal build +25.4 / +2.4 ps, 1,620,443 cells and 204 macros | `make synth UNIT=cit_core`, `SYN_BUILD=minimal` |
 | `cit_top` linked, four core models, both builds | no negative slack at 2,500 ps | default build +156.6 ps setup at WC (the zero threshold register of `cit_cmd` into the four cores), -2.0 ps hold at BC on the data pins of a `cit_kvq` RAM before clock-tree synthesis, 8,519,085 cells and 901 macros (11,482,228 and 833 before the RFU and Post buffers moved to macros). Minimal build +296.7 ps setup at WC (the performance counter adds of `cit_cmd`), -2.0 ps hold at BC on the same RAM, 7,761,989 cells and 897 macros (10,693,425 before). `cit_kvq` is linked from its netlist of cb8f939, whose drain age constant is shorter than in this RTL | `make synth UNIT=cit_top`, `SYN_BUILD=minimal`, with `SYN_IMPORT` (Implementation, Whole block) |
 | layout, unit by unit | routed, no DRC, both corners met, every port with its own minimum and maximum delay | 11 of the 28 runs pass: every net routed, 0 DRC, every port with both delays, for `cit_recip` (+827.4 ps setup at WC, +49.6 ps hold at BC), `cit_post_recip` (+671.5 / +5.9 ps), `cit_gbuf_slots` (+922.3 / +38.9 ps), `cit_gbuf_bank` with its macros placed by script and a 10 ps hold margin in the repair (+1,306.2 / +3.7 ps; -1.7 ps hold without the margin), `cit_rfu_rfe` (+427.6 / +40.4 ps), `cit_fp32_add` (+488.5 / +51.0 ps), `cit_fp32_mul` (+565.5 / +50.1 ps), `cit_cmd_abort` (+260.0 / +39.3 ps), `cit_cmd_regs` (+1,129.9 / +35.1 ps), `cit_cmd_track` (+1,236.5 / +37.7 ps) and `cit_stmu_trav` (+1,199.7 / +39.7 ps). `cit_dma` passed global route (+449.2 / +40.7 ps) and its detailed route was stopped twice for memory (missed after three attempts). The minimal `cit_rfu_rfe` (an earlier round) and `cit_stmu_agen` did not finish, and 14 runs (`cit_cmd_ring` in both builds, the minimal `cit_cmd_regs`, the six `cit_sas` parts, `cit_kvq_lane` at 4 lanes and four `cit_stmu` parts) were not run, for time | `make pnr UNIT=...`, `make pnr-table` |
-| gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | with clocked models of every sequential cell of the platform (`dv/gate/cit_gate_seq.v`): `cit_dma` (31,091 cells) pass, bit-exact, 12,264 cycles. `cit_pquant` (118,104 cells, 8 macros) pass, bit-exact, 12,264 cycles, and its unit test on the netlist passes too (6,008 row halves); with the earlier set-up it failed with 4,085 output values wrong, which the flop models explain (Implementation, Gate level). With the earlier set-up, where only the reset flop `DFFASRHQNx1` had a clocked model: `cit_cmd` (71,467 cells) and `cit_sas` (129,048 cells, 68.5 minutes, 8.3 GB) pass, bit-exact; these were not repeated. The platform's flop models are user-defined primitives, which Verilator does not order against flops written as `always` blocks, so data could cross two flops on one edge | `make gate-test UNIT=...` |
+| gate level: `cit_top` with one synthesized unit, smoke test | bit-exact | with clocked models of every sequential cell of the platform (`dv/gate/cit_gate_seq.v`): `cit_dma` (31,091 cells) pass, bit-exact, 12,264 cycles. `cit_pquant` (118,104 cells, 8 macros) pass, bit-exact, 12,264 cycles, and its unit test on the netlist passes too (6,008 row halves); with the earlier set-up it failed with 4,085 output values wrong, which the flop models explain (Implementation, Gate level). `cit_cmd` (71,467 cells) pass, bit-exact, 12,264 cycles. With the earlier set-up, where only the reset flop `DFFASRHQNx1` had a clocked model, `cit_sas` (129,048 cells, 68.5 minutes, 8.3 GB) passed, bit-exact; it was not repeated. The platform's flop models are user-defined primitives, which Verilator does not order against flops written as `always` blocks, so data could cross two flops on one edge | `make gate-test UNIT=...` |
 | gate level: reset from all-X in Icarus, every control output of `cit_top` known | known after reset | pass with `cit_dma` at gate level (31,091 cells), with `cit_cmd` (71,467 cells) and with `cit_pquant` (118,104 cells and 8 macros, 9.46 GB), the rest of `cit_top` as RTL: every control output known through reset and 64 cycles after it. The whole netlist is not simulated, because the block is about 10 million cells | `make gate-reset UNIT=cit_dma`, `UNIT=cit_cmd`, `UNIT=cit_pquant` |
 
 `make pnr` runs unit by unit from one config and SDC (`syn/`), because the
@@ -213,19 +213,18 @@ with its reason.
   No part changed in this release (the tile manager's post stage, the
   quantizer's tables, the shared pair bank of the RFU and Post) has been laid
   out.
-- The gate-level smoke test has valid passes for `cit_dma` and `cit_pquant`
-  only, with clocked models of every sequential cell
+- The gate-level smoke test has valid passes for `cit_dma`, `cit_cmd` and
+  `cit_pquant` only, with clocked models of every sequential cell
   (`dv/gate/cit_gate_seq.v`). The platform models its flops as user-defined
   primitives, which Verilator does not order against flops written as `always`
   blocks, so data could cross two flops on one clock edge where the two kinds
   meet (Implementation, Gate level). This caused the earlier failure of
-  `cit_pquant`, which passes with the new models. The passes of `cit_cmd` and
-  `cit_sas` were made when only the reset flop had a clocked model and were
-  not repeated, for time. The other units (`cit_stmu`, `cit_kvq`, `cit_gbuf`,
-  `cit_fmcu`, `cit_rfu`, `cit_post`) have no gate-level result: their builds
-  of `cit_top` need about 9 GB and an hour or more each, and were not run. The
-  whole netlist is not simulated, because the block is about 8.5 million
-  cells.
+  `cit_pquant`, which passes with the new models. The pass of `cit_sas` was
+  made when only the reset flop had a clocked model and was not repeated, for
+  time. The other units (`cit_stmu`, `cit_kvq`, `cit_gbuf`, `cit_fmcu`,
+  `cit_rfu`, `cit_post`) have no gate-level result: their builds of `cit_top`
+  need about 9 GB and an hour or more each, and were not run. The whole
+  netlist is not simulated, because the block is about 8.5 million cells.
 - The scheduler proofs run at a reduced size: 2 DPUs, one row group per
   query half, 2 beats per operation and an FMCU latency of 2. There the
   buffer-reuse properties (no Q, K, V or P buffer freed while live or while
