@@ -2589,8 +2589,8 @@ round used ``SYN_CORES=3``, at most two at once.
 
 * The rows of ``cit_gbuf_bank``, ``cit_cmd_abort``, ``cit_cmd_track``,
   ``cit_stmu_trav``, ``cit_cmd_regs`` (default) and ``cit_stmu_agen`` were
-  made in this round from this branch. ``cit_stmu_agen`` was still in the
-  detailed route when the table was taken.
+  made in this round. ``cit_stmu_agen`` was stopped in its detailed route
+  when the machine ran short of memory.
 * Every other row is copied from the table of earlier runs. The rows of
   ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
   ``cit_recip`` and ``cit_gbuf_slots`` come from rounds before that. The
@@ -2745,9 +2745,10 @@ through the lookup into ``abort_ring_lookup_pending``.
 ``cit_cmd_regs`` (4,650 cells, default build) passes in 14 minutes, with
 +35.1 ps of hold at BC and +1,129.9 ps of setup at WC.
 
-``cit_stmu_agen`` (25,476 cells) was started at 21:25 and was still in the
-first iteration of its detailed route when the table was taken, so its row
-shows where it was.
+``cit_stmu_agen`` (25,476 cells) was stopped in the first iteration of its
+detailed route, at 70% with 2,424 violations left and 7.3 GB of peak memory,
+when the machine ran short of memory beside other builds, so its row shows
+where it stopped. It was not run again, for time.
 
 The minimal ``cit_rfu_rfe`` (14,455 cells) was still running when the table
 of an earlier round was taken, in the third iteration of its detailed route,

@@ -204,15 +204,15 @@ with its reason.
   was stopped twice in its first iteration when memory ran short, so its
   figures after global route (+449.2 / +40.7 ps) are its best. The minimal
   `cit_rfu_rfe` did not finish in an earlier round and was not run again, and
-  `cit_stmu_agen` was still routing at the time of writing. `cit_cmd_ring`
-  (both builds), the minimal `cit_cmd_regs`, the parts of `cit_sas`,
-  `cit_kvq_lane` at 4 of 16 lanes and `cit_stmu_issue`, `cit_stmu_wtrav`,
-  `cit_stmu_post` and `cit_stmu_resid` were not run, for time.
-  `cit_rfu_rowsum` and `cit_post_scale` (45,207 and 59,663 cells, past 40,000)
-  are covered only by the FP32 adder, multiplier and reciprocal inside them.
-  No part changed in this release (the tile manager's post stage, the
-  quantizer's tables, the shared pair bank of the RFU and Post) has been laid
-  out.
+  `cit_stmu_agen` was stopped in its detailed route when the machine ran short
+  of memory, and not run again. `cit_cmd_ring` (both builds), the minimal
+  `cit_cmd_regs`, the parts of `cit_sas`, `cit_kvq_lane` at 4 of 16 lanes and
+  `cit_stmu_issue`, `cit_stmu_wtrav`, `cit_stmu_post` and `cit_stmu_resid`
+  were not run, for time. `cit_rfu_rowsum` and `cit_post_scale` (45,207 and
+  59,663 cells, past 40,000) are covered only by the FP32 adder, multiplier
+  and reciprocal inside them. No part changed in this release (the tile
+  manager's post stage, the quantizer's tables, the shared pair bank of the
+  RFU and Post) has been laid out.
 - The gate-level smoke test has valid passes for `cit_dma`, `cit_cmd` and
   `cit_pquant` only, with clocked models of every sequential cell
   (`dv/gate/cit_gate_seq.v`). The platform models its flops as user-defined
