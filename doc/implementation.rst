@@ -129,7 +129,10 @@ RAM mapping
 lint and elaboration. Under ``CIT_FAKERAM`` an array of more than 4,096 bits is
 tiled onto macros by depth and width. An array of 4,096 bits or less stays as
 flops in every build, unless its instance lowers the limit (``FLOP_MAX_BITS``
-of ``cit_ram_1r1w``), which only the INT8 inverse table of Post does (Area).
+of ``cit_ram_1r1w``). The INT8 inverse table of Post, the corner turn banks
+and scale queue of the quantizer, and the two queues on ``cit_fifo_ram`` (the
+pending queue of the tile manager and the packer's write queue) set it to 0
+(Area).
 
 * Single-port arrays use ``fakeram7_64x256`` up to 64 words and
   ``fakeram7_256x256`` above that.
@@ -183,14 +186,22 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_rfu``, ``cit_pquant``, ``cit_post``, ``cit_kvq_vscale``
      - 8 ``fakeregfile_64x64``
-   * - 49 x 270
+   * - 72 x 270
      - 1r1w
-     - ``cit_kvq_wordq``
-     - 5 ``fakeregfile_64x64``
-   * - 32 x 128
+     - ``cit_kvq_wordq`` (input queue)
+     - 5 ``fakeregfile_128x64``
+   * - 64 x 128
      - 1r1w
      - ``cit_kvq_vscale``
-     - flops
+     - 2 ``fakeregfile_64x64``
+   * - 128 x 16, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_kvq_turn``
+     - 1 ``fakeregfile_128x64``
+   * - 44 x 48, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_kvq_wordq`` (scale queue)
+     - 1 ``fakeregfile_64x64``
    * - 64 x 256
      - 1r1w
      - ``cit_sas_qbuf``
@@ -199,24 +210,33 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_post_scale``
      - 1 ``fakeregfile_64x64``
+   * - 30 x 286, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_stmu_post`` (``cit_fifo_ram``)
+     - 5 ``fakeregfile_64x64``
+   * - 14 x 274, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_kvq_pack`` (``cit_fifo_ram``)
+     - 5 ``fakeregfile_64x64``
    * - 32 x 256
      - 1r1w
-     - ``cit_sas_kvbuf``
+     - ``cit_sas_kvbuf``, ``cit_kvq_vscale``
      - 4 ``fakeregfile_64x64``
-   * - 16 x 256, 128 x 16
+   * - 16 x 256
      - 1r1w
-     - ``cit_sas_kvbuf``, ``cit_kvq_turn``
+     - ``cit_sas_kvbuf``
      - flops
 
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
 runs 4,000 cycles of random reads and writes through the netlist and the
 behavioural wrapper in Icarus, with behavioural models of the macros
-(``syn/fakeram_models.v``). Every shape in the table passes. The check fails
+(``syn/fakeram_models.v``). All 21 shapes of its list pass, every shape in the
+table among them. The list also holds
+the instances that lower the flop limit (written ``DEPTHxWIDTH@LIMIT``:
+64 x 32, 128 x 16, 44 x 48, 30 x 286 and 14 x 274, all at 0), which must map
+onto macros, and 49 x 270 and 32 x 128, the shapes of the quantizer's queue
+and word RAMs before their change. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
-The shape list of ``make ram-check`` does not yet hold 128 x 64 or the 64 x 32
-instance with its lowered limit. Both were run through the target's Yosys,
-Icarus and model steps by hand, the second with ``-G FLOP_MAX_BITS=0`` added,
-and pass (3,956 and 3,944 compares).
 
 Synthesis results
 -----------------
@@ -393,11 +413,11 @@ sign-off does:
 * The flow stops on any memory that Yosys infers above
   ``SYNTH_MEMORY_MAX_BITS``, meant to catch a RAM that should have been a
   macro. Every RAM here sits behind a wrapper, so what Yosys still infers is
-  a FIFO or a small store kept as flops. ``syn/syn.mk`` raises the limit to
-  16,384 bits because the write queue of the quantizer's packer
-  (``u_quant.u_pack.u_write_fifo``, 16 x 274 bits) is above the flow's
-  default of 4,096 and the pending posts of the tile manager
-  (``cit_stmu_post``, 32 x 286 bits) are above 8,192. The limit changes no
+  a FIFO or a small store kept as flops. ``syn/syn.mk`` keeps the flow's
+  default of 4,096 bits. It was raised to 16,384 bits while the write queue
+  of the quantizer's packer (16 x 274 bits) and the pending posts of the
+  tile manager (32 x 286 bits) were flop arrays. Both now sit on
+  register-file macros (Area, Queues on macros). The limit changes no
   netlist.
 * Each part netlist is timed alone against the port budget of the SDC, with
   its black boxes left open.
@@ -572,14 +592,14 @@ flow, and each was timed again here as a part:
      - e541185
      - ``make synth-part UNIT=cit_post`` in another build folder
    * - ``cit_kvq``
-     - cb8f939 of branch ``wt-kvqt``, the timing fix of the quantizer on
-       e541185, with the same ports
+     - cb8f939, the timing fix of the quantizer on e541185, with the same
+       ports
      - ``make synth-part UNIT=cit_kvq``
 
 The two flat runs read the same sources, configuration and parameters as a
 part run of a unit without parts. Every other netlist was synthesized here
-from e541185 (branch ``wt-synth``, whose later commits change only the flow
-scripts and documents).
+from e541185 (the commits after it on that line of work change only the
+flow scripts and documents).
 
 The links were then made again on the RTL of e8e9dc9, which changes
 ``cit_gbuf`` (registered decrement inputs, the quantizer's bank share),
@@ -861,7 +881,9 @@ without a register (+724.5 ps and +751.8 ps alone). The unit grows from
 of residency. In the minimal build the windowed traversal and residency are
 absent, and the unit grows by 29,038 cells to 93,655. Its worst path there
 runs from the job valid port ``cmd_stmu_job_valid`` through 30 cells into
-``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps.
+``drain_op`` (+761.9 ps). Hold is met by +34.2 ps and +34.9 ps. These are
+the figures with the pending queue in flops. It has since moved onto
+register-file macros (Area, Queues on macros).
 
 ``cit_kvq`` was first synthesized whole on the RTL of this release, with its
 multipliers and reciprocal as parts as the flow defines them (``make
@@ -1900,10 +1922,18 @@ be written together and read together. They hold one value of an even key
   of 16 keys from the eight banks and rotates the words by ``e mod 8``.
 * Post: bank word = value ``s = 2 * row + half`` at lanes ``2j`` and
   ``2j + 1``. Slot ``s`` of lane pair ``p`` of a quarter sits in bank
-  ``(s + p) mod 8`` at address ``{buffer, s, quarter}``. Slots 0 to 7 (rows 0
+  ``(s + p) mod 8`` at address ``{buffer, quarter, s}``. Slots 0 to 7 (rows 0
   to 3) are written with the odd lane and slots 8 to 15 in the next cycle.
   An output beat reads one slot of 16 lanes and rotates the words by
   ``s mod 8``.
+
+Both buffers are instances of ``cit_pair_bank`` (``u_scores.u_pairs`` in the
+RFU, ``u_rows`` in Post). It holds the even beat, steers the two writes,
+rotates the read and has the eight banks. The user gives a word group
+(``{buffer, chunk}`` or ``{buffer, quarter}``), the index pair and its odd
+bit on the write side, and a group and a slot on the read side, and the
+module forms the addresses above. The values come out rotated in the cycle
+after the read, together with the RAM data.
 
 Each buffer maps onto eight ``fakeregfile_128x64`` (128 words of 64 bits,
 8,192 bits each), the whole 64 Kbit of two row groups. The read latency
@@ -1931,10 +1961,10 @@ reads a row whose scales are written, so the scale pass never writes the
 word being read.
 
 The wrapper's default limit stays at 4,096 bits. Lowering it to 2 Kbit would
-also move the 16 x 256 arrays of ``cit_sas_kvbuf``, the 128 x 16 banks of
-``cit_kvq_turn`` and the 32 x 128 word RAMs of ``cit_kvq_vscale`` onto
-macros, whose 218 ps clock-to-output falls on paths timed with flops, and
-``cit_sas`` keeps only +25.4 ps. That choice belongs with those units.
+also move the 16 x 256 arrays of ``cit_sas_kvbuf`` onto macros, whose 218 ps
+clock-to-output falls on paths timed with flops, and ``cit_sas`` keeps only
++25.4 ps. The quantizer lowers the limit on its own instances instead
+(Quantizer tables).
 
 Arrays left in flops
 ~~~~~~~~~~~~~~~~~~~~
@@ -1989,47 +2019,431 @@ arrays below 2 Kbit are listed because they are most of what is left.
        every tile max compared and updated by each QK beat
      - whole-word reads, 16 read-modify-writes per cycle
 
-Quantizer tables
+Queues on macros
 ~~~~~~~~~~~~~~~~
 
-The quantizer's tables are reported here and not changed. The figures are
-from ``make synth-part UNIT=cit_kvq`` on the RTL with the quantizer's timing
-changes (the rotation's balanced row-exponent tree and the registered lane
-subtractors), 753,792 cells and 17 macros, against 756,705 cells in the
-first whole run of Whole block.
+Two queues of the tile manager and the quantizer were the largest flop
+arrays left outside the cores. Each has at most one push and one pop per
+cycle, so both moved onto the 1R1W register file through ``cit_fifo_ram``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Table
-     - Bits in flops
-     - Cells of its part
-   * - landing snoop V bounds, per staging slot, key half and lane
-       (``u_work.u_land``)
-     - 32,768
-     - 274,489
+   * - Queue
+     - Words x bits
+     - Before
+     - After
+   * - pending fetches of the tile manager (``u_post.u_pending_fifo`` in
+       ``cit_stmu``)
+     - 32 x 286
+     - 9,152 bits in flops
+     - 30 words in 5 ``fakeregfile_64x64``, 572 flops of head registers
+   * - packer write queue of the quantizer (``u_quant.u_pack.u_write_fifo``
+       in ``cit_kvq``)
+     - 16 x 274
+     - 4,384 bits in flops
+     - 14 words in 5 ``fakeregfile_64x64``, 548 flops of head registers
+
+``cit_fifo_ram`` has the ports and the cycle behaviour of ``cit_fifo``. The
+same depth, ``count`` and registered ``push_ready`` are kept, and a word
+pushed into an empty queue is at the head in the next cycle. The head and
+the word behind it are held in two registers, so ``pop_data`` comes from a
+flop and never from the RAM. A push goes straight into these registers
+while the RAM is empty and one of them is free. Otherwise it is written to
+the RAM, and a RAM read refills the registers one cycle later. Both
+registers are full whenever the RAM holds a word, so the RAM needs only
+DEPTH - 2 words. A read is only issued for a word written in an earlier
+cycle, so the macro is never read at the address being written, where it
+returns undefined data.
+
+The queues behave exactly as before. ``make test-fifo-ram`` runs random
+pushes and pops at depths 2 to 7, 16 and 32 against a queue model and
+against ``cit_fifo`` in lockstep, and ``make formal-fifo_ram_depth2`` to
+``depth6`` prove order, count and ready at depths 2 to 6, with the
+no-read-of-written-word rule. The unit tests of the tile manager and the
+quantizer (``make test-stmu``, ``make test-kvq``) print the same cycle
+counts as before the change. The one-head target 1 run of 512 queries
+(``make perf-sim``, then ``+test=perf`` with ``CIT_PERF_HEADS=1`` and
+``CIT_PERF_QUERIES=512``) stays at 144,714 busy cycles.
+
+The pending queue was the start of the next worst paths of ``cit_stmu``
+(the 32-to-1 read multiplexer behind ``u_post.u_pending_fifo.read_ptr``, in
+Runs and Linked runs). With the head in a register that multiplexer is
+gone.
+
+.. list-table:: ``cit_stmu`` before and after, ``make synth-part UNIT=cit_stmu``
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - default, before
+     - 193,085
+     - 0
+     - +721.7
+     - +34.2
+   * - default, after
+     - 147,661
+     - 5
+     - +620.4
+     - -1.9
+   * - minimal (``SYN_BUILD=minimal``), before
+     - 93,655
+     - 0
+     - +761.9
+     - +34.9
+   * - minimal, after
+     - 70,707
+     - 5
+     - +739.1
+     - -1.9
+
+The default row before is a run on the RTL without the change and gives
+the figures of Runs again. The minimal row before is taken from Runs and
+was not run again. The unit loses 45,424 cells in the default build and
+22,948 in the minimal build. No setup endpoint fails. The worst setup path
+is the same in both builds as before, from the job port ``cmd_stmu_job``
+(``cmd_stmu_job_valid`` in the minimal build) into the drain operation
+register ``drain_op``, which the queue does not touch. It has one more
+level in the default build (34) and loses 101.3 ps there. No path from or
+into the queue is among the ten worst setup endpoints.
+
+Hold at BC misses by 1.9 ps at the write data pins of the queue's macros,
+which the issue stage's ``pending`` register drives without a gate between.
+It is the same arc as at the RFU's rescale RAM and the quantizer's data
+queue, and it is left to hold repair after clock-tree synthesis.
+
+For the packer queue the gain in area is small. Five macros (1,170 um2)
+and 548 flops replace 4,384 flops (about 1,600 um2 of flops alone). It
+moved so that no inferred array above the flow's default limit of 4,096 bits
+is left, and ``SYN_MEMORY_MAX_BITS`` is back at 4,096. A Yosys read of
+``cit_top`` in both builds, with ``CIT_FAKERAM`` and the macros as black
+boxes, finds no inferred memory above 4,096 bits (the largest are the
+4,096-bit arrays of ``cit_sas_kvbuf`` and, before they were joined into
+64 x 128 words on macros, of ``cit_kvq_vscale``). ``cit_kvq`` was not
+synthesized again after the packer queue moved (Quantizer tables).
+
+Quantizer tables
+~~~~~~~~~~~~~~~~
+
+The quantizer follows the rule of the RFU and Post. An array of 2 Kbit or
+more whose accesses fit the 1R1W register file sits behind ``cit_ram_1r1w``
+on macros, and every such array left in flops has a reason below. Every moved
+array keeps its one-cycle read, so no pipeline depth changes.
+
+.. list-table:: Arrays of ``cit_kvq`` of 2 Kbit or more
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Before
+     - After
    * - V corner turn banks, 16 x 128 x 16 (``u_write.u_turn``)
      - 32,768
-     - 200,867
-   * - V scale and middle word RAMs, 4 x 32 x 128 (``u_vscale``)
+     - flops
+     - 16 ``fakeregfile_128x64``, ``FLOP_MAX_BITS`` 0
+   * - V scale and middle word RAMs (``u_vscale``)
      - 16,384
-     - 93,853
-   * - packer write queue, 16 x 274 (``u_quant.u_pack``)
-     - 4,384
-     - 19,703
-   * - scale FIFO, 44 x 48 (``u_match.u_scale_fifo``)
+     - flops, 4 x 32 x 128
+     - 2 x 64 x 128 on 4 ``fakeregfile_64x64``
+   * - scale queue, 44 x 48 (``u_match.u_scale_queue``)
      - 2,112
-     - 7,453
+     - flops (``cit_fifo``)
+     - 1 ``fakeregfile_64x64``, ``FLOP_MAX_BITS`` 0
+   * - input queue, 72 x 270 (``u_match.u_data_queue``)
+     - 19,440
+     - 5 ``fakeregfile_128x64``
+     - unchanged
+   * - landing snoop V bounds (``u_work.u_land``)
+     - 32,768
+     - flops
+     - flops, reason below
    * - rotation row buffer (``u_rotate``)
      - 2,048
-     - 26,600
+     - flops
+     - flops, reason below
 
-These six tables hold 90,464 bits and their parts 622,965 cells, 83% of
-the unit. The cells of a part are counted by input cone as above, so they
-include the part's other logic. ``cit_fmcu_dpu`` holds 256 bits in one
-array and 3,589 flops in all, with 148 multipliers, 262 adders and
-subtractors and 60 compares before mapping (Yosys on the RTL of this
-release), in 90,166 cells (Whole block, Runs).
+The packer's write queue (``u_quant.u_pack``, 16 x 274) is moved with the
+tile manager's queue (Queues on macros).
+
+* Corner turn. A row beat writes one 16-bit segment (four keys of a lane) into
+  each of the 16 banks, every bank at its own address, and a lane read takes
+  one address in all banks. Two banks therefore never share a word, and each
+  bank keeps its own macro with 16 of its 64 bits used. A 64-bit word of four
+  segments would need 15 held keys per lane ahead of the write, 7,680 flops
+  against the 1,536 of the row hold now. The banks set ``FLOP_MAX_BITS`` to 0.
+* Word RAMs. A step writes the scale and middle halves of one key group at the
+  same address, and a word read takes one kind for both key groups. The four
+  32 x 128 RAMs become two of 64 x 128, with the kind as the upper address
+  bit: RAM 0 holds the scales of key group 0 and the middles of key group 1,
+  RAM 1 the other two. Each RAM then takes one write and one read per cycle.
+  At 8,192 bits each they map to macros under the default limit, on 4
+  ``fakeregfile_64x64`` at full depth, where the four RAMs with a lowered
+  limit would take 8 at half depth.
+* Scale queue. The ``cit_fifo`` of the row max-abs path is replaced by
+  ``cit_kvq_wordq``, the RAM queue with a two-entry head buffer that the
+  input queue uses. Its RAM answers a cycle after the read, so a scale pushed
+  into an empty queue is written around the RAM into the head buffer
+  (``WRITE_AROUND``). It is at the head in the next cycle, as in the flop
+  FIFO, and the words that wait for it leave in the same cycles as before.
+  The input queue keeps its path through the RAM.
+
+The corner turn reads the lanes of a V item only after its last row, and the
+next V item starts its reads once the turn has issued the last lane read
+(``a_one_v_in_turn``), so bank writes and lane reads never meet. The V scale
+pass writes one store while the turn reads the other. The checker asserts
+both (``a_turn_read_write``, ``a_store_read_write``), because a read of the
+word being written returns X. The queues read only words written in an
+earlier cycle, and ``a_scale_room`` keeps the scale queue from wrapping onto
+its unread words.
+
+Arrays left in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Ports and access
+     - Reason for flops
+   * - landing snoop V bounds (``lane_bound_q``), 4 slots x 2 key halves x
+       8 blocks x 16 lanes x (hi, lo)
+     - 32,768
+     - Every landing beat reads the 512-bit entry of its slot, key half and
+       block and writes back the merged bounds in the same cycle. The V
+       scale pass reads the entries of both key halves of a block into
+       ``bound_pair`` in every cycle, while beats of other tiles land. A
+       clear sets the 16 entries of a slot at once, and reset sets the
+       cleared value.
+     - Two reads and one write per cycle, and a whole-slot clear. The snoop
+       cannot stall the DMA. On register files it would take two copies of
+       each key half (32 ``fakeregfile_64x64`` at half depth), a valid bit
+       per entry for the clear, the landing read issued from the DMA address
+       a cycle early, and a bypass for a beat that meets the entry still
+       being written. That redesign is not done.
+   * - rotation row buffer (``row_data_q``), 8 x 256
+     - 2,048
+     - One beat written per cycle, one beat read per cycle into
+       ``leave_data_q``, never the same beat in one cycle
+     - The access fits the 1R1W register file, and the read register would
+       become the macro's. It would take 4 ``fakeregfile_64x64`` at an
+       eighth of their depth (about 917 um2) against 11,555 cells (2,304
+       flops) for the buffer and its read register, about 1,700 um2. Not
+       moved, for time.
+
+The rotation row buffer therefore still breaks the rule. Its move saves
+about 800 um2 and puts the macro's 218 ps clock-to-output ahead of the
+alignment stage, and it needs its own run of the unit and top-level tests.
+
+The part run before and after:
+
+.. list-table:: ``make synth-part UNIT=cit_kvq``, default build
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Macros
+     - Cell area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Flop bits in the RTL, registers and arrays
+   * - before (cb8f939)
+     - 753,792
+     - 17
+     - not recorded
+     - +901.3
+     - -2.0
+     - 56,572 and 57,192
+   * - after (9f770e1)
+     - 468,406
+     - 38
+     - 69,815
+     - +863.0
+     - -2.0
+     - 56,670 and 5,928
+
+The flop bits come from ``scripts/area_operators.py`` on the RTL of each
+commit. The arrays left in that run are the packer's write queue (4,384
+bits, on macros since then, see Queues on macros), the turn's output queue
+(1,096) and the work queue (448). The lane bounds of the
+landing snoop and the rotation row buffer count as registers, because they
+have a reset or whole-word writes. The after run includes no change of the
+packer's queue. The 21 new macros are 16 ``fakeregfile_128x64`` and 5
+``fakeregfile_64x64``, 9,680 um2 for all 38 in the report.
+
+The unit falls by 285,386 cells (38%). The worst setup path is the one it had
+before, from the landing slot register ``u_work.u_land.land_slot_q[0]``
+through its buffer tree into ``lane_bound_q``, and it keeps +863.0 ps against
++901.3 ps, with another buffer chain on the same net. Hold at BC still misses
+by 2.0 ps at the data pins of the input queue's RAM, which flops of the
+rotation drive directly, and no new macro is among the ten worst hold
+endpoints.
+
+.. list-table:: Parts of ``cit_kvq``, cells by input cone
+   :header-rows: 1
+
+   * - Part
+     - Cells before
+     - Cells after
+     - Flops after
+     - Macros after
+   * - landing snoop (``u_work.u_land``)
+     - 274,489
+     - 275,610
+     - 34,095
+     - 0
+   * - of which the V bounds and their read register (``lane_bound_q``,
+       ``bound_pair``)
+     -
+     - 274,223
+     - 33,792
+     - 0
+   * - V corner turn (``u_write.u_turn``)
+     - 200,867
+     - 18,438
+     - 2,674
+     - 16
+   * - V scales, middles and word RAMs (``u_vscale``, all levels)
+     - 93,853
+     - 35,318
+     - 4,958
+     - 16
+   * - rotation (``u_rotate``, its own registers)
+     - 26,600
+     - 26,543
+     - 3,797
+     - 0
+   * - of which the row buffer and its read register
+     -
+     - 11,555
+     - 2,304
+     - 0
+   * - packer (``u_quant.u_pack``)
+     - 19,703
+     - 19,687
+     - 5,185
+     - 0
+   * - scale queue (``u_match.u_scale_queue``)
+     - 7,453
+     - 705
+     - 117
+     - 1
+   * - quantizer lanes (``u_quant.u_lane``)
+     -
+     - 36,752
+     - 4,279
+     - 0
+
+The before column is the run of cb8f939 as reported in this section before.
+The cells are counted by ``scripts/area_cones.py`` on the part netlist, at two
+levels of hierarchy (``--depth 2``) and, for the rows split by register, with
+``--signals``. The rest of the unit is the rotation's stages (29,815 cells),
+the lanes, the read sequencer, the queues of the match unit and 11,915 gates
+that reach only output ports.
+
+DPU
+~~~
+
+``cit_fmcu_dpu`` holds one array, the 256 bits inside ``cit_fmcu_mid``, and
+is nearly all arithmetic. Yosys on the RTL counts before technology mapping
+(``scripts/area_operators.py``, no black boxes):
+
+.. list-table:: Operators of ``cit_fmcu_dpu``
+   :header-rows: 1
+
+   * - Part
+     - Flop bits
+     - Array bits
+     - Multipliers
+     - Adders
+     - Compares
+   * - own logic: lane multipliers, sum tree, normalization, scale and term
+       products, bypass and result select
+     - 2,048
+     - 0
+     - 140
+     - 171
+     - 16
+   * - middle return (``u_mid``, ``cit_fmcu_mid``)
+     - 976
+     - 256
+     - 8
+     - 64
+     - 32
+   * - ``cit_fp32_add``, each of ``u_first_a``, ``u_first_b``, ``u_second``
+     - 103
+     - 0
+     - 0
+     - 9
+     - 4
+   * - total
+     - 3,333
+     - 256
+     - 148
+     - 262
+     - 60
+
+Of the 140 multipliers of the DPU's own logic, 128 are the 4 x 9-bit lane
+products, 4 the scale significand products and 8 the halves of the term
+products. The sum tree adds the 128 products in 16 parts of 8 lanes, four
+group sums and the pair taps of widths 64 and 128.
+
+``make synth-part UNIT=cit_fmcu_dpu`` gives 92,569 cells and 10,829 um2,
++594.1 ps of setup at WC and +30.8 ps of hold at BC, against 90,166 cells in
+Whole block, Runs. By input cone (``scripts/area_cones.py --signals``):
+
+.. list-table:: Parts of ``cit_fmcu_dpu``, cells by input cone
+   :header-rows: 1
+
+   * - Part
+     - Registers
+     - Cells
+     - Flops
+   * - lane multipliers and parts of 8 lanes
+     - ``part_s2``
+     - 46,198
+     - 256
+   * - middle return (``u_mid``)
+     - all of ``cit_fmcu_mid``
+     - 19,833
+     - 1,232
+   * - dequantization terms
+     - ``term_partial_s6``, ``term_pack_s7``
+     - 10,276
+     - 404
+   * - three ``cit_fp32_add``
+     - ``u_first_a``, ``u_first_b``, ``u_second``
+     - 6,814
+     - 309
+   * - scale products and their operands
+     - ``scale_partial_s4``, ``scale_product_s5``, scales, picks and row
+       sums of stages 2 and 3
+     - 4,422
+     - 580
+   * - bypass delays and result select
+     - ``value_*``, ``first_*_s12``, ``first_*_s13``
+     - 1,808
+     - 448
+   * - group sums and taps
+     - ``group_sum_s3``, ``slot_sum_s4``
+     - 1,607
+     - 146
+   * - sum normalization
+     - ``slot_float_s4``, ``slot_float_s5``
+     - 1,471
+     - 121
+   * - control pipeline
+     - ``control_q``
+     - 140
+     - 60
+
+Half the DPU is its 128 lane multipliers with the first adder level, about
+360 cells per lane. The flops are 4% of the cells, and the only array (256
+bits in ``cit_fmcu_mid``) is below the 2 Kbit of the rule, so nothing in the
+DPU is a candidate for a macro. Its area goes down only with narrower or
+shared arithmetic.
 
 Open timing paths
 -----------------
@@ -2057,7 +2471,9 @@ ready only after its last delayed write, so the core's cycles are unchanged.
 and the lane subtractors. With the exponent maximum as a balanced tree and an
 operand register ahead of the subtractors it keeps +901.3 ps alone (``make
 synth-part UNIT=cit_kvq``, Whole block, Runs), and its only miss is the
-2.0 ps of hold at BC on RAM data pins before clock-tree synthesis. The link
+2.0 ps of hold at BC on RAM data pins before clock-tree synthesis. With its
+tables on macros it keeps +863.0 ps and the same hold miss (Area, Quantizer
+tables). The link
 of ``cit_top`` with ``cit_kvq`` was not run again.
 
 Layout
@@ -2167,18 +2583,19 @@ Results
 ~~~~~~~
 
 The table below is the output of ``make pnr-table`` at the deadline of this
-round, with the rows of earlier rounds added by hand. The machine has 8 cores
-and 24 GB, shared with synthesis runs and Verilator builds at a load average
-of 11 to 14. The runs of this round used ``SYN_CORES=3`` (``cit_gbuf_bank``)
-or 4.
+round, with the rows of earlier runs added by hand. The machine has 8 cores
+and 24 GB, shared with synthesis runs and Verilator builds. The runs of this
+round used ``SYN_CORES=3``, at most two at once.
 
-* The rows of ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
-  ``cit_recip`` and ``cit_gbuf_slots`` are copied from the tables of earlier
-  rounds. None of their sources has changed since, and their run folders
-  are not in this build folder.
-* The ``cit_dma`` row is the third attempt, run on main at e541185 in a
-  separate checkout.
-* The other rows were made in this round from this branch.
+* The rows of ``cit_gbuf_bank``, ``cit_cmd_abort``, ``cit_cmd_track``,
+  ``cit_stmu_trav``, ``cit_cmd_regs`` (default) and ``cit_stmu_agen`` were
+  made in this round. ``cit_stmu_agen`` was stopped in its detailed route
+  when the machine ran short of memory.
+* Every other row is copied from the table of earlier runs. The rows of
+  ``cit_rfu_rfe`` (default), ``cit_fp32_add``, ``cit_fp32_mul``,
+  ``cit_recip`` and ``cit_gbuf_slots`` come from rounds before that. The
+  ``cit_dma`` row is its third attempt, run on main at e541185 in a
+  separate checkout. Their run folders are not in this build folder.
 
 .. code-block:: text
 
@@ -2189,15 +2606,15 @@ or 4.
    cit_fp32_mul      default  part of cit_pquant    4845                4664/0           0    98/98        +565.5       +50.1        24          2.5          pass
    cit_recip         default  part of cit_pquant    24942               23292/0          0    66/66        +827.4       +49.6        156         7.4          pass
    cit_gbuf_slots    default  part of cit_gbuf      6906                7094/0           0    124/124      +922.3       +38.9        24          3.2          pass
-   cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5259/0           0    526/526      +1306.1      -1.7         37          8.8          FAIL: hold BC -1.7
+   cit_gbuf_bank     default  part of cit_gbuf      2562 + 4 macros     5321/0           0    526/526      +1306.2      +3.7         26          9.1          pass
    cit_post_recip    default  part of cit_post      30493 + 8 macros    31321/0          0    602/602      +671.5       +5.9         103         10.3         pass
    cit_rfu_rfe       minimal  part of cit_rfu       14455               -                -    -            -            -            9           0.7          FAIL: no final report, stopped in 5_2_route
    cit_cmd_ring      default  part of cit_cmd       37068               -                -    -            -            -            2           0.4          FAIL: layout not started, synthesis only
    cit_cmd_ring      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd_regs      default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_regs      default  part of cit_cmd       4650                5817/0           0    355/355      +1129.9      +35.1        14          2.8          pass
    cit_cmd_regs      minimal  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd_track     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_cmd_abort     default  part of cit_cmd       -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_cmd_track     default  part of cit_cmd       2340                2726/0           0    545/545      +1236.5      +37.7        4           2.0          pass
+   cit_cmd_abort     default  part of cit_cmd       23051               25688/0          0    90/90        +260.0       +39.3        98          9.6          pass
    cit_sas_intake    default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas_issue     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas_dispatch  default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
@@ -2205,13 +2622,13 @@ or 4.
    cit_sas_kvbuf     default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_sas_qbuf      default  part of cit_sas       -                   -                -    -            -            -            -           -            FAIL: not run
    cit_kvq_lane      default  part of cit_kvq       -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu_agen     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
-   cit_stmu_trav     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
+   cit_stmu_agen     default  part of cit_stmu      25476               -                -    -            -            -            11          1.0          FAIL: no final report, stopped in 5_2_route
+   cit_stmu_trav     default  part of cit_stmu      1991                3129/0           0    832/832      +1199.7      +39.7        5           1.8          pass
    cit_stmu_issue    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_wtrav    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_post     default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
    cit_stmu_resid    default  part of cit_stmu      -                   -                -    -            -            -            -           -            FAIL: not run
-   pnr: 6 of 28 runs pass
+   pnr: 11 of 28 runs pass
 
 The result column names the checks that failed. ``make pnr-table`` counts a
 row that it cannot read as a failure, so the copied rows count as not run in
@@ -2236,24 +2653,35 @@ side edge, with the clock, enable, write enable and address at its top, so
 in both orientations the clock pin lies at the top, towards the flops. The
 pins of the unit stay off the bottom edge and the lowest 100 um of the
 sides. The core is at 30% utilization for this unit, a square of 196 um, to
-make the channels that wide.
+make the channels that wide. That attempt routed every net with no DRC
+violation and met setup (+1,306.1 ps at WC), but missed hold at BC by 1.7 ps
+on seven paths from ``xbar_bank_wdata_s1`` to ``wd_in`` of ``g_row[0]``.
+Global route had left +0.2 ps of hold, and the extracted layout lost the
+rest.
 
-* The clock tree step found no hold violation and inserted no buffer.
-* Global route repaired 66 hold endpoints with 74 buffers, and left +0.2 ps
-  of hold and +1,204.4 ps of setup.
-* The detailed route needed six iterations (721, 95, 25, 1, 1 and 0
-  violations), 32 minutes and 8.8 GB. Every net is routed, with no DRC
+The fourth attempt, in this round, passes. It keeps the same floorplan and
+sets ``HOLD_SLACK_MARGIN`` to 10 ps for this unit only (``syn/config.mk``),
+so the hold repair at the clock tree and after global route aims 10 ps above
+zero.
+
+* The clock tree step found no endpoint below the margin and inserted no
+  buffer.
+* Global route found 89 hold endpoints below the margin, the worst at
+  -19.0 ps, and left +10.4 ps of hold after 136 buffers (74 at the third
+  attempt).
+* The detailed route needed six iterations (710, 64, 29, 2, 2 and 0
+  violations), 20 minutes and 9.1 GB. Every net is routed, with no DRC
   violation.
-* On the final layout setup is met at both corners (+1,306.1 ps at WC) and
-  hold at WC (+41.6 ps). Hold at BC misses by 1.7 ps on seven paths from
-  ``xbar_bank_wdata_s1`` to ``wd_in`` of ``g_row[0]``. The clock reaches
-  that macro 33 ps after the flop that the input delays refer to, and the
-  macro's hold time is 50 ps.
+* On the final layout setup is met at both corners (+1,306.2 ps at WC and
+  +1,619.1 ps at BC) and hold at WC (+41.5 ps). Hold at BC is +3.7 ps, on
+  ``xbar_bank_wdata_s1[164]`` to ``wd_in[164]`` of ``g_row[0]``, where the
+  clock reaches the macro at 163.2 ps against 130.2 ps at the reference flop
+  and the macro's hold time is 50 ps.
 
-The run is missed after three attempts, with -1.7 ps at BC as its best. The
-2 ps lost between global route and the extracted layout could be covered
-by a hold margin for the repair (``HOLD_SLACK_MARGIN`` of the flow), which
-was not run.
+Hold at BC fell 6.7 ps between global route and the extracted layout, more
+than the 1.9 ps of the third attempt, so the 10 ps margin leaves little to
+spare. A change to the floorplan or the clock tree of this unit must be
+checked again at BC.
 
 ``cit_dma`` (31,091 cells) missed for the third time. The run was made on main
 at e541185 in a separate checkout, on the RTL with the reset fixes (Gate
@@ -2297,14 +2725,38 @@ past 40,000 cells. Both runs were stopped in placement once synthesis had
 given their size, and both have left ``PNR_RUNS``. Only their FP32 parts are
 laid out (Sizes), and the rest of their logic is not.
 
-The minimal ``cit_rfu_rfe`` (14,455 cells) was started at 03:06 after
-``cit_post_recip`` and was still running when the table was taken. Its
-detailed route had been through three iterations (4,169, 606 and 481
-violations) at 03:45.
-``cit_kvq_lane`` and the parts of ``cit_cmd``, ``cit_sas`` and ``cit_stmu``
-were not run, for time. Of these parts only ``cit_cmd_ring`` has been
-synthesized (37,068 cells, +853.8 ps of setup at WC, ``make synth
-UNIT=cit_cmd_ring``), so the rest have no cell count yet.
+``cit_cmd_abort`` (23,051 cells) passes, with +86.2 ps of hold at WC and
++849.7 ps of setup at BC. Most of its cells are the 4,096 pending bits with
+their set and clear decoders and the lookup multiplexer. Neither the clock
+tree step nor global route found a hold violation. The detailed route needed
+five iterations (11,345, 2,035, 1,480, 50 and 0 violations), 84 minutes and
+9.6 GB at 40% utilization. The worst setup path at WC (+260.0 ps, 16 levels)
+runs through the unit without a flop, from ``ring_abort_lookup_index``
+through the lookup into ``abort_ring_lookup_pending``.
+
+``cit_cmd_track`` (2,340 cells) and ``cit_stmu_trav`` (1,991 cells) pass in
+4 and 5 minutes, with no hold repair at the clock tree or after global route.
+
+* ``cit_cmd_track`` has +1,396.8 ps of setup at BC and +54.7 ps of hold at
+  WC. The router needed four iterations (396, 39, 23 and 0 violations).
+* ``cit_stmu_trav`` has +1,417.9 ps of setup at BC and +58.4 ps of hold at
+  WC. The router needed four iterations (399, 15, 12 and 0 violations).
+
+``cit_cmd_regs`` (4,650 cells, default build) passes in 14 minutes, with
++35.1 ps of hold at BC and +1,129.9 ps of setup at WC.
+
+``cit_stmu_agen`` (25,476 cells) was stopped in the first iteration of its
+detailed route, at 70% with 2,424 violations left and 7.3 GB of peak memory,
+when the machine ran short of memory beside other builds, so its row shows
+where it stopped. It was not run again, for time.
+
+The minimal ``cit_rfu_rfe`` (14,455 cells) was still running when the table
+of an earlier round was taken, in the third iteration of its detailed route,
+and has not been run again. The minimal ``cit_cmd_regs``, both builds of
+``cit_cmd_ring``, ``cit_stmu_issue``, ``cit_stmu_wtrav``, ``cit_stmu_post``,
+``cit_stmu_resid``, ``cit_kvq_lane`` and the parts of ``cit_sas`` were not
+run, for time. ``cit_cmd_ring`` has been synthesized (37,068 cells,
++853.8 ps of setup at WC, ``make synth UNIT=cit_cmd_ring``).
 
 ``make place UNIT=cit_gbuf`` ran on its own and took 3.5 hours. With the
 crossbar's request queues it misses by 482.0 ps at WC on four endpoints, all
@@ -2410,14 +2862,23 @@ synthesized with.
 
 ``gate-test`` builds the harness with Verilator as ``make test-top`` does,
 with random initial values, and runs test smoke (``GATE_TEST``), the smallest
-dense job, bit-exact against the model. Verilator does not simulate the
-platform's model of the reset flop (``DFFASRHQNx1``) correctly. In a chain of
-three such flops a one-cycle pulse moved through two of them on one clock
-edge and never reached the third, while Icarus moved it one flop per edge.
-``gate-test`` therefore compiles the sequential cells without that module and
-a clocked model of it (``dv/gate/cit_gate_dffasr.v``) instead. ``gate-reset``
-keeps the platform's model, which Icarus runs correctly and which carries X
-through reset as the cell library defines it.
+dense job, bit-exact against the model. The platform models its flops with
+user-defined primitives, and Verilator does not order these against each
+other or against flops written as ``always`` blocks (the RTL around the unit
+and the macro models). On such a path the receiving flop can take the new
+value of the sending flop on the same clock edge.
+
+* In a chain of three ``DFFASRHQNx1`` a one-cycle pulse moved through two of
+  them on one edge and never reached the third. Icarus moved it one flop per
+  edge.
+* In a chain that alternates the clocked model of ``DFFASRHQNx1`` with the
+  platform's ``DFFHQx4``, a pulse crossed two flops on one edge.
+
+``gate-test`` therefore compiles every sequential cell of the platform as a
+clocked model (``dv/gate/cit_gate_seq.v``), so that every flop of the build
+updates in the same region. ``gate-reset`` keeps the platform's models, which
+Icarus runs correctly and which carry X through reset as the cell library
+defines it.
 
 ``gate-reset`` needs Icarus, which does not read the RTL. Yosys writes the
 rest of ``cit_top`` as plain Verilog with the unit as a black box, and
@@ -2432,10 +2893,13 @@ fields are checked only while their valid is high.
 Results
 ~~~~~~~
 
-We ran the checks below on the default build, on the RTL with the reset
-fixes of ``cit_dma`` described below. ``cit_cmd`` is in the list because it
-drives the AXI4-Lite outputs and ``irq``. The netlists are those of
-synthesis, and no whole unit has passed layout yet (Layout, Results).
+We ran the checks below on the default build. ``cit_cmd`` is in the list
+because it drives the AXI4-Lite outputs and ``irq``. The netlists are those of
+synthesis, and no whole unit has passed layout yet (Layout, Results). The
+``gate-test`` results were made with the earlier set-up, in which only
+``DFFASRHQNx1`` had a clocked model and every other flop used the platform's
+primitive, except the second results of ``cit_dma``, ``cit_cmd`` and
+``cit_pquant``, which use the clocked models of every sequential cell.
 
 .. list-table::
    :header-rows: 1
@@ -2446,20 +2910,65 @@ synthesis, and no whole unit has passed layout yet (Layout, Results).
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
      - 31,091
-     - not known. Passed, bit-exact (12,460 cycles in 22.9 s), with the
-       platform's flop model
+     - pass, bit-exact (12,264 cycles), with both set-ups
      - pass, every control output known through reset and the 64 cycles
        after it
    * - ``cit_cmd``
      - 71,467
-     - not known. Failed with the platform's flop model, stopped by the
-       watchdog at cycle 203,552 with no AXI traffic for 200,000 cycles
-     - pass, every control output known through reset and the 64 cycles
-       after it
+     - pass, bit-exact (12,264 cycles), with both set-ups
+     - pass, as for ``cit_dma``
+   * - ``cit_sas``
+     - 129,048
+     - pass, bit-exact, in 68.5 minutes and 8.3 GB
+     - not run
+   * - ``cit_pquant``
+     - 118,104 and 8 ``fakeregfile_64x64``
+     - with the earlier set-up: fail, 4,085 output values differ. The job
+       completes and the counters match. Job 0xc170001, row 0 at
+       0x120001d000 gave 0x3db9 0xbdd5 0xbdd9 0x3d1a where 0x3e7b 0xbd70
+       0xbe64 0x3daa was expected. With the clocked models of every
+       sequential cell: pass, bit-exact (12,264 cycles), build 38 minutes
+     - pass, at most 9.46 GB
 
-The ``gate-reset`` rows are from the previous round, on netlists of the same
-cell counts, and were not run again. The ``gate-test`` builds took 13 minutes
-and 1.3 GB each (``TOP_BUILD_JOBS=2``).
+The ``gate-reset`` rows of ``cit_dma`` and ``cit_cmd`` are from an earlier
+round, on netlists of the same cell counts.
+
+The ``cit_pquant`` failure comes from the flop models, not from the
+register-file model, the netlist or the RTL. We found it with the unit test
+of ``cit_pquant`` run on its netlist, whose Verilator build took 7 minutes
+and 2.5 GB instead of the 9.5 GB of ``cit_top``. The unit test was compiled
+with ``cit_pquant.sv`` replaced by ``cit_pquant_gate.v``, the ASAP7 cell models, ``syn/fakeram_models.v``
+and the flop models of ``gate-test``, without the bound checker, and run as
+``make test-pquant`` runs it. This build is not a make target.
+
+* With the earlier set-up, 1,743 of the 6,008 row halves were wrong. The
+  scales were right, and the codes were either one step off (a different
+  rounding) or scaled by one factor across a row half (the inverse scale of
+  another key group). The count did not change with the random initial
+  values (``+verilator+rand+reset+0``, ``1`` and ``2``, seeds 1, 7 and 99).
+* The RTL with the macros in place of the flop array (``CIT_FAKERAM``
+  defined, ``syn/fakeram_models.v`` added) passes the unit test, so the
+  register-file model agrees with the wrapper's read latency and read-during-
+  write behaviour in this use. The wait queue never reads the entry being
+  written, because that needs all 32 entries full.
+* Every combinational cell type of the netlist (64 types) gives its Liberty
+  function for every input under Verilator.
+* A chain that alternates the clocked ``DFFASRHQNx1`` model with the
+  platform's ``DFFHQx4`` moved a pulse across two flops on one edge. The
+  netlist of ``cit_pquant`` has 2,330 reset flops (``DFFASRHQNx1``) and
+  3,691 flops without reset (``DFFHQx4``), mixed along the scale and
+  quantize pipelines. With every flop as a clocked model the same chain
+  moves one flop per edge.
+* With every flop as a clocked model (``dv/gate/cit_gate_seq.v``), the unit
+  test passes on the netlist, all 6,008 row halves bit-exact over 29,103
+  cycles, with ``+verilator+rand+reset+2`` and seeds 7 and 99 and with
+  ``+verilator+rand+reset+0``. Its build took 5 minutes and 2.3 GB.
+
+``make gate-test UNIT=cit_pquant`` with the new models passes, bit-exact in
+12,264 cycles, as the row above gives. The
+pass of ``cit_sas`` above was made with the earlier set-up and was not
+repeated with the new models. ``cit_dma`` and ``cit_cmd`` were run again
+with them and pass, bit-exact in the same 12,264 cycles.
 
 With the platform's cell models the ``cit_cmd`` netlist does not behave as
 its RTL. We ran test
@@ -2518,10 +3027,9 @@ of the cell in place of the platform's (an ``always`` block on the clock
 edge and the two asynchronous inputs, set before reset) and the platform's
 models for every other cell, the ring netlist matches its RTL as closely as
 with the Liberty functions.
-``make gate-test`` now simulates that cell with a clocked model
-(``dv/gate/cit_gate_dffasr.v``). Its runs for ``cit_dma`` and ``cit_cmd``
-had not got a build slot by the deadline, so neither unit has a gate-level
-smoke result that counts. The side-by-side simulation is not a make target.
+``make gate-test`` then simulated that cell with a clocked model, and now
+simulates every sequential cell that way (see ``cit_pquant`` below). The
+side-by-side simulation is not a make target.
 
 ``make gate-reset UNIT=cit_dma`` took 9 minutes 10 seconds and at most
 5.5 GB on a netlist that ``make gate-netlist UNIT=cit_dma`` had synthesized
@@ -2575,18 +3083,22 @@ After the fixes, ``make lint``, ``make elab``, ``make test-dma`` (seeds 1 to
 Not run
 -------
 
-* ``make synth UNIT=cit_top`` did not run to the end for either build. Of
-  its parts, ``cit_fmcu_dpu``, ``cit_fmcu``, ``cit_stmu`` and ``cit_cmd`` were
-  synthesized and timed, ``cit_sas`` fails synthesis, and the rest were
-  stopped or not started (Whole block, What did not finish). The top level elaborates, and
-  no array of more than 4,096 bits is left outside the RAM wrappers.
-* Layout passes for ``cit_fp32_add``, ``cit_fp32_mul``, ``cit_recip``,
-  ``cit_gbuf_slots`` and the default ``cit_rfu_rfe``. ``cit_gbuf_bank`` is
-  routed with no DRC violation but misses hold at BC by 1.7 ps.
-  ``cit_dma`` reached detailed route, where it was stopped for memory, and
-  most parts of the units past 40,000 cells were not run (Layout, Results).
-  ``cit_fmcu_dpu`` and ``cit_cmd`` were placed in an earlier round. The
-  clock tree of ``cit_fmcu_dpu`` was built only for its earlier version.
-* At gate level the reset check passes with ``cit_dma`` and ``cit_cmd``. The
-  smoke test with either netlist has not been run since the flop model was
-  replaced (Gate level, Results).
+* ``make synth UNIT=cit_top`` links the unit netlists and times them with a
+  timing model per core (Whole block). Its ``cit_kvq``, ``cit_stmu``,
+  ``cit_rfu`` and ``cit_post`` netlists are from before this release's queue
+  and table moves and the shared pair bank, and the link was not run again
+  with them. The parts themselves were synthesized after those changes
+  (Area), except ``cit_kvq`` after its packer queue moved and ``cit_stmu``
+  after its post stage began to read the drain bit at a hand-over's first
+  offer.
+* Layout passes for 11 of the 28 runs of ``make pnr`` (Layout, Results).
+  ``cit_dma`` reached detailed route, where it was stopped for memory. The
+  minimal ``cit_rfu_rfe`` and ``cit_stmu_agen`` did not finish, and the
+  parts of ``cit_sas``, ``cit_cmd_ring``, ``cit_kvq_lane`` and four parts of
+  ``cit_stmu`` were not run. No part changed in this release has been laid
+  out.
+* At gate level the reset check passes with ``cit_dma``, ``cit_cmd`` and
+  ``cit_pquant``. The smoke test with the clocked models of every flop
+  passes with ``cit_dma``, ``cit_cmd`` and ``cit_pquant``. The pass of
+  ``cit_sas`` is from the earlier set-up, and the other units were not run
+  (Gate level, Results).

@@ -130,36 +130,79 @@ A job-end marker counts as pushed in the drain when its core took it after a
 post whose add was taken in the drain or in the cycle before the bit rose,
 because a core queue is in order and a hand-over pushes in the cycles after
 its add. The monitor also counts, for the windowed tests, the KV slots held at
-once, the adds on a KV slot whose earlier posts no core has read (from the
-cores' decrements), the most such posts on one slot, the adds that the slot
-port kept waiting and the tiles fetched again.
+once (named by a work item and not released) and the KV slots held or unread
+at once (held, or released with posts that no core has read), the adds on a
+KV slot whose earlier posts no core has read (from the cores' decrements),
+the most such posts on one slot, the adds that the slot port kept waiting,
+the tiles fetched again and the KV slots released before a later K item of
+their job and unit.
+
+The monitor cannot see the residency entries or the release records, so the
+windowed tests aim at them through these counts. A tile fetched again in its
+unit was evicted while still in use, which a miss does only when no entry is
+free, so every residency entry was held. All 30 KV slots held or unread at
+once means every slot was held by an entry, a release record or a victim that
+the cores still read, so the misses had taken the reserve (Microarchitecture,
+Lookahead). The held count alone peaks at 30 only while both release records
+are open, which window_reuse does not reach (29 at most).
 
 On this release's RTL (seed 1, both builds) every drain of the abort and
 windowed tests passes the rule (the tests of ``make test-top`` and ``make
-test-top-minimal`` run one by one on their builds), and no handshake of a
-draining tag falls on the edge where its bit rises. Three of the new tests did
-not reach their cases, and they are listed under Known issues.
+test-top-minimal``). abort_handover does not reach its case, and it is listed
+under Known issues.
 
 * The slot port took every add on a Q or KV slot in the cycle it was offered:
-  0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 115 in
+  0 of 243 adds in window_reuse, 0 of 87 in window_cover, 0 of 159 in
   window_abort_misses and none in the eight rounds of abort_handover, whose
   drains took 28 to 96 posts each on counts raised before them. A committed
   hand-over whose add is taken after the rise therefore does not occur at the
   ports of this design, and abort_handover fails on it.
-* In abort_job_end the drains rose 11 to 23 cycles after the job's last add
-  or before it, never in the cycle after it, because the delay from the last
-  K done to that add was shorter in the aborted runs than in the run that
-  timed it. Each of those drains took the four job-end markers already
-  queued, and none took a marker pushed after it began. One drain of
-  abort_handover rose in the cycle after an add, and its two posts were
-  pushed in the drain.
-* window_queued_hits did not reach its hit (at most 2 posts of a slot
-  unread), because the next group's query blocks are quantized before its
-  first KV visit, and it is listed under Known issues. window_reuse and
-  window_cover reach the case with 50 and 44 such hits and at most 4 and 6
-  posts of one slot unread, against a count that holds 7. window_reuse held
-  all 30 KV slots and fetched 6 tiles again, as many as the model's optimal
-  replay.
+* abort_job_end and abort_handover_posts predict the add from the K item's
+  done and the V item's last beat. The V item's done comes 2 cycles ahead of
+  the add and the drain bit rises 3 cycles after the edge that takes the
+  abort write, so the V done itself is too late to aim from. The aims are at
+  the cycle after the predicted add and 1 to 3 cycles either side of it. In
+  abort_job_end 2 of the 12 drains rose in the cycle after the last add, and
+  each took the 4 posts of the last hand-over and the 4 job-end markers
+  behind them, pushed in the drain. In abort_handover_posts 3 of the 8
+  drains rose in the cycle after the add of tile 3, and each took the one
+  post of that hand-over pushed in the drain.
+* The aims one cycle earlier make the drain bit rise in the cycle the
+  hand-over first offers its add. On the RTL before this release the post
+  stage offered the add in that cycle and the slot port took it, so the
+  cores took its posts 3 to 380 cycles into the drain, against the rule that
+  a hand-over that has not offered its add when the drain begins offers none
+  (2 drains of abort_job_end, 1 of abort_handover_posts; records and outputs
+  stayed correct). The post stage now reads the drain bit of the item's tag
+  in the cycle of its first offer and lets the item go without an add, as a
+  dropped fetch, and both tests pass.
+* window_queued_hits reaches its hit with 27 adds on a KV slot whose earlier
+  posts were unread and at most 4 posts of one slot unread, against a count
+  that holds 7. All of them come from its lines with windows of 5 and 6
+  tiles and groups of four query tiles. Its lines with windows of 2 and 3
+  tiles reach none (at most 2 posts unread), because the next group's query
+  blocks are quantized before its first KV visit. window_reuse and
+  window_cover reach the case as well, with 59 and 37 such hits and at most
+  4 and 6 posts unread.
+* window_reuse had all 30 KV slots held or unread at once and at most 29
+  held, and fetched 10 tiles again against 6 in the model's optimal replay
+  through 30 slots, because 2 of the slots are kept out of residency.
+* window_abort_misses aborts its first job with 24 KV slots held and no tile
+  fetched again, and its second once one tile has been fetched again, with
+  27 held, 29 held or unread, one K or V item in the quantizer and 30 reads
+  outstanding. Both abort points wait for a KV item of the job in the
+  quantizer and a read outstanding, not for a cycle count.
+* The monitor files each KV slot release under the job and head of the K
+  tile in the slot, and counts it as ahead of its unit's end when a later K
+  item of the same job and head is issued after it. In window_queued_hits,
+  whose jobs have 16 to 24 tiles (fewer than the 28 residency entries), 59
+  releases counted so, with at most 18 slots held, and no released tile was
+  fetched again. These are retirements at the end of the unit: the unit ends
+  when its unit-end visit reaches the residency stage, and the unit's last
+  misses can still be on their way to issue then (Microarchitecture, Tile
+  manager). With no eviction in these jobs, every release is a retirement.
+  The monitor sees only the slot port, so it does not tell a retirement from
+  an eviction, and this count is reported and not checked.
 
 The scoreboard also fails a record written while a read of its job is
 outstanding on the port.
@@ -232,18 +275,20 @@ window_mixed         windowed and dense jobs with fences in a ring of eight,  mo
                      latency, jitter, bandwidth caps and stalls
 window_whole         a window of (8,8,8) over 32 tiles of (4,4,4), one more   residency and eviction with every tile in
                      than the KV slots, under a job watchdog                  use; ``CIT_WHOLE_GRID=1`` runs 32x32x32
-window_queued_hits   lines of (1,8,8) tiles along T with windows of 2 and 3    hit on a tile whose earlier posts are queued
-                     tiles and groups of 8 query tiles, d = 128 and d = 64
-                     with two heads (both builds)
-window_reuse         3x3x6 tiles of (4,4,4), window (2,2,2), group from the   every KV slot held, evicted tiles visited and
-                     model's best member (both builds)                        fetched again
+window_queued_hits   lines of (1,8,8) tiles along T, windows of 2 and 3 tiles hit on a tile whose earlier posts are queued
+                     with groups of 8 query tiles and of 5 and 6 tiles with
+                     groups of 4, d = 128 and d = 64 with two heads (both
+                     builds)
+window_reuse         3x3x6 tiles of (4,4,4), window (2,2,2), group from the   every KV slot held or unread (the reserve
+                     model's best member (both builds)                        taken), evicted tiles visited and fetched
+                                                                              again
 window_cover         windows of (8,8,8) over 2x2x4 tiles of (4,4,4) with a    every visit after the first group a hit
                      half tile in T, and over 3x1x2 tiles of (2,8,4) at
                      d = 64 with two heads (both builds)
 window_abort_misses  two aborts of a windowed job of 3x3x6 tiles with KV      drain with misses in flight, once with
                      items in the quantizer and reads outstanding, one while  misses that evict, next windowed and dense
-                     the residency fills and one once every KV slot has been  jobs bit-exact
-                     held, read latency 250 (both builds)
+                     the residency fills and one once a tile has been         jobs bit-exact
+                     fetched again, read latency 250 (both builds)
 int8_output          INT8 rows at d = 64 (odd heads) and 128, every group     codes, scales and zero padding, zero rows,
                      size, all-zero rows, one large lane, partial blocks, a   large values, bytes between rows untouched
                      padded token stride, BF16 jobs between them
@@ -344,11 +389,17 @@ abort_landing        ten aborts of a d = 128 job with Lk = 320, swept from    ab
                      the jobs behind and after it of abort_quantizing (both
                      builds)
 abort_job_end        twelve aborts of a d = 128 job with Lq = 512 and Lk =    job-end marker pushed in a drain
-                     128 (four cores), aimed one cycle apart from 4 cycles
-                     before to 7 after its last slot count add, as timed
-                     from the done of its last K item in a run without an
-                     abort, with no random stalls on the memory and register
-                     ports (both builds)
+                     128 (four cores), four aimed so that the drain bit rises
+                     in the cycle after its last slot count add and eight at
+                     1 to 3 cycles either side of that cycle. The add is
+                     predicted from the done of the last K item and the last
+                     beat of the last V item, and the abort is written
+                     without a start delay, with no random stalls on the
+                     memory and register ports (both builds)
+abort_handover_posts eight aborts of a d = 64 job with Lq = 128 and Lk = 512, posts of a committed hand-over pushed in a
+                     aimed in the same way at the add of the hand-over of     drain
+                     tile 3, three of them at the cycle after it (both
+                     builds)
 abort_handover       up to eight aborts of a windowed job whose window of     slot count add offered before the drain and
                      (8,8,8) covers 2x2x4 tiles of (4,4,4), each at another   taken in it
                      point among its hits, until two drains have taken an
@@ -667,10 +718,24 @@ and simulates at about 6,600 cycles per second.
 Target 2
 ~~~~~~~~
 
-Target 2 is measured with one head (``CIT_PERF_HEADS=1 make perf``, test
-``perf_window``), because the 8-head run takes about two hours of simulation
-on a quiet machine and was not made. The model's best member is the 1x4x2
-group, with 844 KV misses per unit.
+Target 2 is measured with 8 heads (``make perf``, test ``perf_window``) and,
+for quicker runs, with one head (``CIT_PERF_HEADS=1``). The model's best
+member is the 1x4x2 group, with 844 KV misses per unit. The 8-head run on
+the RTL of 4b3b0a5 took 18,676,862 busy cycles in 77 minutes (4,065 cycles
+per second on a machine shared with other runs):
+
+=========================== ================ ============================================
+figure                      8 heads          target
+=========================== ================ ============================================
+utilization                 89.83%           at least 80%
+``PERF_RD`` less descriptor 272,629,760      at most 1.15 times the minimum (260,046,848),
+                            bytes, 1.0484    compulsory 100,663,296
+quantizer service           1,205.7 cycles   at most 1,024 cycles per KV tile
+=========================== ================ ============================================
+
+It is bit-exact and the key sets of its 131,072 query rows match. Of its K
+and V items 8,370 queued behind the one ahead at 532.0 cycles each and 6,222
+started cold at 698.1 cycles each. The one-head figures follow.
 
 =========================== ================ ============================================
 figure                      one head         target
@@ -690,6 +755,21 @@ service alone. In the job, 1,032 K and V items queued behind the one ahead
 took 528.8 cycles each and 792 items started cold at 699.8 cycles each. The
 figures before this round were 73.48%, the bytes at the minimum and 1,243.7
 cycles per KV tile (73.00% and 1,349.3 before the quantizer rework).
+
+A cold item is charged from its last landed beat, and it issues its first read
+only then, because an item reads its staging tile after the whole tile has
+landed (Microarchitecture, Quantizer). It therefore costs its 512 reads and
+its pipeline tail, at least 512 cycles, and with 792 cold items no change
+inside the quantizer meets the budget: at 512 cycles for every item the floor
+is 1,024.0 cycles per tile, and with the measured 528.8 per queued item it is
+1,043. The items start cold because the quantizer has slack: the service of
+the job's items adds up to 1,099,964 cycles, 47% of the busy cycles, and in
+the rest it waits for the landing of the next tile. Reading behind the landing
+count would overlap a cold item's reads with its landing, but a tile's bursts
+may return in any order across AXI IDs (Interface), so its beats may not land
+in row order, and the quantizer's drops rely on an item issuing no read before
+its tile has landed (Drops by job tag), so it changes the landing and drain
+protocol and was not made.
 
 The quantizer's service time per KV tile is, for each K or V work item in
 done order, the cycles from the later of its last landed beat and the

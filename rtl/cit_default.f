@@ -17,6 +17,7 @@ rtl/cit_dma_freelist.sv
 rtl/cit_dma_rd.sv
 rtl/cit_dma_wr.sv
 rtl/cit_fifo.sv
+rtl/cit_fifo_ram.sv
 rtl/cit_fmcu.sv
 rtl/cit_fmcu_dpu.sv
 rtl/cit_fmcu_mid.sv
@@ -44,6 +45,7 @@ rtl/cit_kvq_vscale.sv
 rtl/cit_kvq_wordq.sv
 rtl/cit_kvq_work.sv
 rtl/cit_kvq_write.sv
+rtl/cit_pair_bank.sv
 rtl/cit_post.sv
 rtl/cit_post_out.sv
 rtl/cit_post_quant.sv
