@@ -2,6 +2,7 @@ rtl/checkers/cit_cmd_checker.sv
 rtl/checkers/cit_dma_checker.sv
 rtl/checkers/cit_dma_rd_checker.sv
 rtl/checkers/cit_dma_wr_checker.sv
+rtl/checkers/cit_fifo_port_checker.sv
 rtl/checkers/cit_fifo_checker.sv
 rtl/checkers/cit_fifo_ram_checker.sv
 rtl/checkers/cit_fmcu_checker.sv

@@ -1,12 +1,11 @@
-// Occupancy, order and RAM access checks of cit_fifo_ram.
+// Port, head register and RAM access checks of cit_fifo_ram.
 module cit_fifo_ram_checker #(
     parameter  int unsigned WIDTH      = 32,
     parameter  int unsigned DEPTH      = 4,
     parameter  int unsigned RAM_DEPTH  = 2,
     localparam int unsigned COUNT_W    = $clog2(DEPTH + 1),
     localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH),
-    localparam int unsigned STORED_W   = $clog2(RAM_DEPTH + 1),
-    localparam int unsigned PTR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int unsigned STORED_W   = $clog2(RAM_DEPTH + 1)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -28,8 +27,6 @@ module cit_fifo_ram_checker #(
     input logic [     WIDTH-1:0] ram_rdata
 );
 
-  localparam logic [PTR_W-1:0] LAST_ENTRY = PTR_W'(DEPTH - 1);
-
   // disable iff reads the asynchronous reset, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
 
@@ -39,15 +36,23 @@ module cit_fifo_ram_checker #(
   assign push_fire = push_valid && push_ready;
   assign pop_fire  = pop_valid && pop_ready;
 
+  // PORTS
+  cit_fifo_port_checker #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_data (push_data),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_data),
+      .count     (count)
+  );
+
   // OCCUPANCY
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
-  else $error("count above depth");
-
-  a_pop_valid_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (count != '0))
-  else $error("pop_valid disagrees with count");
-
   a_count_is_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(count) == 32'(head_count_q) + 32'(read_pending_q) + 32'(stored_q))
@@ -94,87 +99,6 @@ module cit_fifo_ram_checker #(
   a_landing_known :
   assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |-> !$isunknown(ram_rdata))
   else $error("RAM word landing in the head is unknown");
-
-  // SCOREBOARD
-  // A shadow copy of every pushed word is compared with the word popped, with a count of its own
-  // kept from reset.
-  logic [COUNT_W-1:0] held_q;
-  logic [  PTR_W-1:0] shadow_write_q;
-  logic [  PTR_W-1:0] shadow_read_q;
-  logic [  WIDTH-1:0] shadow_q       [DEPTH];
-  logic               full_q;
-  logic               out_of_reset_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q         <= '0;
-      shadow_write_q <= '0;
-      shadow_read_q  <= '0;
-      full_q         <= 1'b1;
-      out_of_reset_q <= 1'b0;
-    end else begin
-      held_q <= held_q + COUNT_W'(push_fire) - COUNT_W'(pop_fire);
-      if (push_fire) begin
-        shadow_write_q <= (shadow_write_q == LAST_ENTRY) ? '0 : shadow_write_q + PTR_W'(1);
-      end
-      if (pop_fire) begin
-        shadow_read_q <= (shadow_read_q == LAST_ENTRY) ? '0 : shadow_read_q + PTR_W'(1);
-      end
-      full_q         <= held_q == COUNT_W'(DEPTH);
-      out_of_reset_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push_fire) begin
-      shadow_q[shadow_write_q] <= push_data;
-    end
-  end
-
-  a_count_matches_handshakes :
-  assert property (@(posedge clk) disable iff (!rst_n) count == held_q)
-  else $error("count differs from pushes minus pops since reset");
-
-  a_pop_in_push_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid |-> pop_data == shadow_q[shadow_read_q])
-  else $error("popped word is not the oldest word pushed");
-
-  // READY
-  a_ready_low_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push_ready |-> count < COUNT_W'(DEPTH))
-  else $error("push_ready high while full");
-
-  a_ready_after_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push_ready || full_q || count == COUNT_W'(DEPTH))
-  else $error("push_ready low although the FIFO was not full in this cycle or the last");
-
-  a_ready_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q |-> push_ready == (count != COUNT_W'(DEPTH)))
-  else $error("push_ready does not follow the count");
-
-  // HANDSHAKES
-  cit_hs_checker #(
-      .WIDTH(WIDTH)
-  ) u_push_hs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (push_valid),
-      .ready  (push_ready),
-      .payload(push_data)
-  );
-
-  cit_hs_checker #(
-      .WIDTH(WIDTH)
-  ) u_pop_hs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (pop_valid),
-      .ready  (pop_ready),
-      .payload(pop_data)
-  );
 
   /* verilator lint_on SYNCASYNCNET */
 

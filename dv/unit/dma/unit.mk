@@ -2,9 +2,9 @@ DMA_UNIT_DIR := dv/unit/dma
 DMA_BUILD    := $(BUILD)/dma
 DMA_SOURCES  := rtl/cit_pkg.sv rtl/cit_dma_pkg.sv rtl/cit_fifo.sv rtl/cit_dma_freelist.sv \
                 rtl/cit_dma_agen.sv rtl/cit_dma_rd.sv rtl/cit_dma_wr.sv rtl/cit_dma.sv \
-                rtl/checkers/cit_hs_checker.sv rtl/checkers/cit_fifo_checker.sv \
-                rtl/checkers/cit_dma_checker.sv rtl/checkers/cit_dma_rd_checker.sv \
-                rtl/checkers/cit_dma_wr_checker.sv
+                rtl/checkers/cit_hs_checker.sv rtl/checkers/cit_fifo_port_checker.sv \
+                rtl/checkers/cit_fifo_checker.sv rtl/checkers/cit_dma_checker.sv \
+                rtl/checkers/cit_dma_rd_checker.sv rtl/checkers/cit_dma_wr_checker.sv
 DMA_SEEDS    ?= 1 2 3
 
 .PHONY: test-dma

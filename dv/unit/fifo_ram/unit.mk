@@ -9,6 +9,7 @@ FIFO_RAM_SOURCES := \
 	$(FIFO_RAM_ROOT)/rtl/cit_fifo.sv \
 	$(FIFO_RAM_ROOT)/rtl/cit_fifo_ram.sv \
 	$(FIFO_RAM_ROOT)/rtl/checkers/cit_hs_checker.sv \
+	$(FIFO_RAM_ROOT)/rtl/checkers/cit_fifo_port_checker.sv \
 	$(FIFO_RAM_ROOT)/rtl/checkers/cit_fifo_checker.sv \
 	$(FIFO_RAM_ROOT)/rtl/checkers/cit_fifo_ram_checker.sv \
 	$(FIFO_RAM_ROOT)/dv/unit/fifo_ram/cit_fifo_ram_tb.sv

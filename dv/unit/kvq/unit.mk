@@ -16,6 +16,7 @@ KVQ_RTL := \
 	$(KVQ_ROOT)/rtl/cit_kvq_pkg.sv \
 	$(filter-out %/cit_kvq_pkg.sv,$(wildcard $(KVQ_ROOT)/rtl/cit_kvq*.sv)) \
 	$(KVQ_ROOT)/rtl/checkers/cit_hs_checker.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_fifo_port_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_fifo_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_fifo_ram_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv \

@@ -20,6 +20,7 @@ POST_RTL := \
 	$(POST_ROOT)/rtl/cit_post_quant.sv \
 	$(POST_ROOT)/rtl/cit_post.sv \
 	$(POST_ROOT)/rtl/checkers/cit_hs_checker.sv \
+	$(POST_ROOT)/rtl/checkers/cit_fifo_port_checker.sv \
 	$(POST_ROOT)/rtl/checkers/cit_fifo_checker.sv \
 	$(POST_ROOT)/rtl/checkers/cit_post_checker.sv \
 	$(POST_ROOT)/dv/unit/post/post_tb_top.sv

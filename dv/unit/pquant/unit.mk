@@ -14,6 +14,7 @@ PQUANT_RTL := \
 	$(PQUANT_ROOT)/rtl/cit_ram_1r1w.sv \
 	$(PQUANT_ROOT)/rtl/cit_pquant.sv \
 	$(PQUANT_ROOT)/rtl/checkers/cit_hs_checker.sv \
+	$(PQUANT_ROOT)/rtl/checkers/cit_fifo_port_checker.sv \
 	$(PQUANT_ROOT)/rtl/checkers/cit_fifo_checker.sv \
 	$(PQUANT_ROOT)/rtl/checkers/cit_pquant_checker.sv \
 	$(PQUANT_ROOT)/dv/unit/pquant/pquant_tb_top.sv

@@ -4,8 +4,9 @@ STMU_SOURCES  := rtl/cit_pkg.sv rtl/cit_stmu_pkg.sv rtl/cit_fifo.sv rtl/cit_ram_
                  rtl/cit_fifo_ram.sv rtl/cit_gbuf_slots.sv \
                  rtl/cit_stmu_trav.sv rtl/cit_stmu_wtrav.sv rtl/cit_stmu_resid.sv \
                  rtl/cit_stmu_agen.sv rtl/cit_stmu_issue.sv rtl/cit_stmu_post.sv rtl/cit_stmu.sv \
-                 rtl/checkers/cit_hs_checker.sv rtl/checkers/cit_fifo_checker.sv \
-                 rtl/checkers/cit_fifo_ram_checker.sv rtl/checkers/cit_stmu_checker.sv \
+                 rtl/checkers/cit_hs_checker.sv rtl/checkers/cit_fifo_port_checker.sv \
+                 rtl/checkers/cit_fifo_checker.sv rtl/checkers/cit_fifo_ram_checker.sv \
+                 rtl/checkers/cit_stmu_checker.sv \
                  $(STMU_UNIT_DIR)/cit_stmu_tb_top.sv
 STMU_SEEDS    ?= 1 2
 # One case by name, for example timed_16x32x32, which runs only when named
