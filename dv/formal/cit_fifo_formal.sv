@@ -1,6 +1,7 @@
-// Formal harness for cit_fifo: every pushed word leaves exactly once and in order.
+// Formal harness for cit_fifo and cit_fifo_ram: every pushed word leaves exactly once and in order.
 module cit_fifo_formal #(
-    parameter int unsigned DEPTH = 2
+    parameter int unsigned DEPTH      = 2,
+    parameter bit          RAM_BACKED = 1'b0
 ) (
     input logic clk,
     input logic push_valid,
@@ -35,20 +36,49 @@ module cit_fifo_formal #(
 
   assign push_data = push_sequence_q;
 
-  cit_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_ready(push_ready),
-      .push_data (push_data),
-      .pop_valid (pop_valid),
-      .pop_ready (pop_ready),
-      .pop_data  (pop_data),
-      .count     (count)
-  );
+  if (RAM_BACKED) begin : g_ram
+    cit_fifo_ram #(
+        .WIDTH        (WIDTH),
+        .DEPTH        (DEPTH),
+        .FLOP_MAX_BITS(0)
+    ) u_dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid),
+        .push_ready(push_ready),
+        .push_data (push_data),
+        .pop_valid (pop_valid),
+        .pop_ready (pop_ready),
+        .pop_data  (pop_data),
+        .count     (count)
+    );
+
+    // RAM ACCESS
+    // The RAM model returns X for a read of the word being written, so the proof also shows that
+    // this never happens.
+    always_comb begin
+      if (rst_n) begin
+        assert (!(u_dut.ram_read && u_dut.ram_write) ||
+                u_dut.ram_read_ptr_q != u_dut.ram_write_ptr_q);  // a_no_read_of_written_word
+        assert (!pop_valid || u_dut.head_count_q != '0);  // a_head_filled_first
+      end
+    end
+  end else begin : g_flop
+    cit_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid),
+        .push_ready(push_ready),
+        .push_data (push_data),
+        .pop_valid (pop_valid),
+        .pop_ready (pop_ready),
+        .pop_data  (pop_data),
+        .count     (count)
+    );
+  end
 
   // SCOREBOARD
   logic      push_fire;
