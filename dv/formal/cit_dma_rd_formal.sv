@@ -235,6 +235,65 @@ module cit_dma_rd_formal
     end
   end
 
+  // LANDING TAGS
+  // The tag of each landing beat is followed from the burst the address generator gave its
+  // tracker, not read from the landing queue. The queue model keeps the tags by position, head
+  // first.
+  job_tag_t [IDS-1:0] tracker_tag_q;
+  job_tag_t [    1:0] land_tag_q;
+  logic     [    1:0] land_count_q;
+  logic               land_push;
+  logic               land_pop;
+  job_tag_t           land_head_tag;
+
+  assign land_push     = u_dut.land_push_valid;
+  assign land_pop      = land_fire || land_drop;
+  assign land_head_tag = land_tag_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_count_q <= '0;
+    end else begin
+      land_count_q <= land_count_q + 2'(land_push) - 2'(land_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      tracker_tag_q[alloc_id] <= agen_rd_burst.tag;
+    end
+    if (land_pop) begin
+      land_tag_q[0] <= land_tag_q[1];
+    end
+    if (land_push) begin
+      land_tag_q[land_count_q-2'(land_pop)] <= tracker_tag_q[beat_id];
+    end
+  end
+
+  // LANDINGS IN A DRAIN
+  // drain_landed_q marks a tag that has had a beat accepted since its drain rose.
+  // offered_before_drain_q marks a landing head that has been offered without a break since a
+  // cycle in which its tag was not draining.
+  logic                    land_accept;
+  logic [NUM_JOB_TAGS-1:0] drain_landed_q;
+  logic                    offered_before_drain_q;
+
+  assign land_accept = dma_gbuf_wr_valid && gbuf_dma_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_landed_q         <= '0;
+      offered_before_drain_q <= 1'b0;
+    end else begin
+      for (int unsigned tag = 0; tag < NUM_JOB_TAGS; tag++) begin
+        drain_landed_q[tag] <= cmd_unit_drain[tag] &&
+            (drain_landed_q[tag] || (land_accept && land_head_tag == job_tag_t'(tag)));
+      end
+      offered_before_drain_q <= dma_gbuf_wr_valid && !gbuf_dma_wr_ready &&
+          (!cmd_unit_drain[land_head_tag] || offered_before_drain_q);
+    end
+  end
+
   // FREE POOL CONTENTS
   id_count_t in_use;
   id_count_t [IDS-1:0] pool_hits;
@@ -301,6 +360,12 @@ module cit_dma_rd_formal
         assert (u_dut.tag_count_q[tag] == 7'(open_q[tag]) + 7'(flight_q[tag]));  // a_rd_tag_count
         assert (rd_idle[tag] == (open_q[tag] == '0 && flight_q[tag] == '0));  // a_rd_idle_matches
       end
+
+`ifdef FORMAL_DRAIN
+      // a_drain_one_landing of cit_dma_rd_checker
+      assert (!(land_accept && cmd_unit_drain[land_head_tag]) ||
+              (offered_before_drain_q && !drain_landed_q[land_head_tag]));
+`endif
 
 `ifdef FORMAL_PROGRESS
       // progress
@@ -417,6 +482,23 @@ module cit_dma_rd_formal
               !u_dut.ports_enabled_q);
       assert (u_dut.u_cmd_queue.write_ptr ==
               u_dut.u_cmd_queue.read_ptr + 1'(u_dut.u_cmd_queue.count));
+
+`ifdef FORMAL_DRAIN
+      // a_rd_tag_followed
+      for (int unsigned id = 0; id < IDS; id++) begin
+        assert (!rd_entry_valid[id] || u_dut.entries_q[id].to_cmd ||
+                tracker_tag_q[id] == u_dut.entries_q[id].tag);
+      end
+      // a_rd_land_tag_followed
+      assert (land_count_q == u_dut.land_count);
+      for (int unsigned position = 0; position < 2; position++) begin
+        assert (!land_slot_valid[position] || land_tag_q[position] == land_slot[position].tag);
+      end
+      // a_drain_stalled_head_first
+      assert (!u_dut.land_stalled_q || land_slot_valid[0]);
+      assert (!u_dut.land_stalled_q || !cmd_unit_drain[land_head_tag] ||
+              (offered_before_drain_q && !drain_landed_q[land_head_tag]));
+`endif
     end
   end
 
@@ -431,6 +513,8 @@ module cit_dma_rd_formal
       cover (burst_skip && agen_rd_burst.request_last);
       cover (beat_drop && beat_final);
       cover (land_drop && land_head.burst_last);
+      cover (land_accept && cmd_unit_drain[land_head_tag]);
+      cover (land_drop && drain_landed_q[land_head_tag]);
     end
   end
 `endif

@@ -35,6 +35,7 @@ FORMAL_PROOFS := \
 	fifo_ram_depth6 \
 	dma_rd_safety \
 	dma_rd_progress \
+	dma_rd_drain \
 	dma_rd_cover \
 	dma_wr_safety \
 	dma_wr_beats \
@@ -53,6 +54,7 @@ FORMAL_SBY_fifo_ram_depth5   := fifo ram_depth5
 FORMAL_SBY_fifo_ram_depth6   := fifo ram_depth6
 FORMAL_SBY_dma_rd_safety     := dma_rd safety
 FORMAL_SBY_dma_rd_progress   := dma_rd progress
+FORMAL_SBY_dma_rd_drain      := dma_rd drain
 FORMAL_SBY_dma_rd_cover      := dma_rd cover
 FORMAL_SBY_dma_wr_safety     := dma_wr safety
 FORMAL_SBY_dma_wr_beats      := dma_wr beats

@@ -58,13 +58,18 @@ module cit_dma_rd_checker
     input logic [$bits(rd_land_t)-1:0] land_slots[QUEUE_DEPTH],
     input logic [QUEUE_PTR_W-1:0] land_read_ptr,
     input logic [QUEUE_COUNT_W-1:0] land_count,
+    input logic land_push_valid,
     input logic land_fire,
     input logic land_drop,
     input logic land_last,
     input job_tag_t land_tag,
+    input logic land_stalled,
+    input logic dma_gbuf_wr_valid,
     // tag counts
     input logic [NUM_JOB_TAGS-1:0][TAG_COUNT_W-1:0] tag_count,
-    input logic [NUM_JOB_TAGS-1:0] rd_idle
+    input logic [NUM_JOB_TAGS-1:0] rd_idle,
+    // abort drain
+    input logic [NUM_JOB_TAGS-1:0] cmd_unit_drain
 );
 
   localparam int unsigned OPEN_MAX = 8;  // requests inside the address generator
@@ -344,6 +349,98 @@ module cit_dma_rd_checker
     else $error("read tracker held after its last beat with the consumers ready");
   end
 
+  // LANDING TAGS
+  // The tag of each landing beat is followed from the burst given to its tracker, not read from
+  // the landing queue. The queue model keeps the tags by position, head first.
+  job_tag_t                     tracker_tag_q   [DMA_RD_TRACKERS];
+  job_tag_t                     land_tag_q      [    QUEUE_DEPTH];
+  logic     [QUEUE_COUNT_W-1:0] land_count_q;
+  logic                         land_pop;
+  job_tag_t                     land_head_tag;
+  logic                         land_tags_match;
+
+  assign land_pop      = land_fire || land_drop;
+  assign land_head_tag = land_tag_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_count_q <= '0;
+    end else begin
+      land_count_q <= land_count_q + QUEUE_COUNT_W'(land_push_valid) - QUEUE_COUNT_W'(land_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      tracker_tag_q[alloc_id] <= agen_rd_burst_tag;
+    end
+    if (land_pop) begin
+      for (int unsigned position = 0; position + 1 < QUEUE_DEPTH; position++) begin
+        land_tag_q[position] <= land_tag_q[position+1];
+      end
+    end
+    if (land_push_valid) begin
+      land_tag_q[QUEUE_PTR_W'(land_count_q-QUEUE_COUNT_W'(land_pop))] <= tracker_tag_q[beat_id];
+    end
+  end
+
+  always_comb begin
+    land_tags_match = land_count_q == land_count;
+    for (int unsigned position = 0; position < QUEUE_DEPTH; position++) begin
+      if (QUEUE_COUNT_W'(position) < land_count && land_tag_q[position] != land_slot[position].tag)
+      begin
+        land_tags_match = 1'b0;
+      end
+    end
+  end
+
+  for (genvar id = 0; id < DMA_RD_TRACKERS; id++) begin : g_tracker_tag
+    a_rd_tag_followed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_entry_valid[id] && !entries[id].to_cmd |-> tracker_tag_q[id] == entries[id].tag)
+    else $error("read tracker holds another tag than its burst");
+  end
+
+  a_rd_land_tag_followed :
+  assert property (@(posedge clk) disable iff (!rst_n) land_tags_match)
+  else $error("landing queue holds another tag than the bursts of its beats");
+
+  // LANDINGS IN A DRAIN
+  // After a tag's drain rises, at most one of its beats is accepted by the global buffer, and
+  // only from a landing head offered without a break since before the rise. The quantizer's drop
+  // delay counts on this bound (Microarchitecture, Quantizer).
+  logic                    land_accept;
+  logic [NUM_JOB_TAGS-1:0] drain_landed_q;  // a beat of the tag was accepted in this drain
+  logic                    offered_before_drain_q;
+
+  assign land_accept = dma_gbuf_wr_valid && gbuf_dma_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_landed_q         <= '0;
+      offered_before_drain_q <= 1'b0;
+    end else begin
+      for (int unsigned tag = 0; tag < NUM_JOB_TAGS; tag++) begin
+        drain_landed_q[tag] <= cmd_unit_drain[tag] &&
+            (drain_landed_q[tag] || (land_accept && land_head_tag == job_tag_t'(tag)));
+      end
+      offered_before_drain_q <= dma_gbuf_wr_valid && !gbuf_dma_wr_ready &&
+          (!cmd_unit_drain[land_head_tag] || offered_before_drain_q);
+    end
+  end
+
+  a_drain_one_landing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_accept && cmd_unit_drain[land_head_tag] |->
+      offered_before_drain_q && !drain_landed_q[land_head_tag])
+  else $error("second landing of a draining tag, or one not offered before the drain");
+
+  a_drain_stalled_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n) land_stalled |->
+      land_count != '0 && (!cmd_unit_drain[land_head_tag] ||
+      (offered_before_drain_q && !drain_landed_q[land_head_tag])))
+  else $error("stalled landing head of a draining tag that is not its first landing");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -395,10 +492,14 @@ bind cit_dma_rd cit_dma_rd_checker #(
     .land_slots          (u_land_queue.entries),
     .land_read_ptr       (u_land_queue.read_ptr),
     .land_count          (land_count),
+    .land_push_valid     (land_push_valid),
     .land_fire           (land_fire),
     .land_drop           (land_drop),
     .land_last           (land_head.burst_last),
     .land_tag            (land_head.tag),
+    .land_stalled        (land_stalled_q),
+    .dma_gbuf_wr_valid   (dma_gbuf_wr_valid),
     .tag_count           (tag_count_q),
-    .rd_idle             (rd_idle)
+    .rd_idle             (rd_idle),
+    .cmd_unit_drain      (cmd_unit_drain)
 );
