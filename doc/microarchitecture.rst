@@ -550,8 +550,10 @@ clear would win for the count and for the V bounds, and the old beat would
 be dropped with the rest of the tile.
 
 The bound on the queue head is proved in ``make formal-gbuf_xbar_wait`` and
-asserted in the global buffer's checker. The DMA landing queue's rule is the
-DMA's own, and a change to it must keep this bound. The quantizer's checker
+asserted in the global buffer's checker. The DMA's rule, at most one beat of
+a tag accepted after its drain rises and only one offered since before the
+rise, is proved in ``make formal-dma_rd_drain`` and asserted in the DMA read
+engine's checker. The quantizer's checker
 asserts that no beat lands on a staging slot between its decrement and the
 next work item on it.
 
