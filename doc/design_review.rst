@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported faults they could show.
 A second reading of the plan against the requirements added four cases (D1 to
 D4). The table keeps each finding, its severity, the fix in this design (or
-the reason there is none yet), and the test or run that covers it. "None yet"
-means no test covers the case in this release.
+the reason there is none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -36,8 +35,9 @@ means no test covers the case in this release.
      - Windowed residency without a capacity bound hangs when every window is
        the whole grid.
      - high
-     - Residency is bounded by the 31 KV slots, with replacement by next
-       use over the resident tiles.
+     - Residency is bounded by 28 entries over the 30 KV slots, two of
+       which are kept out of residency as a reserve, with replacement by
+       next use over the resident tiles.
      - Top-level test ``window_whole`` (every window covers the whole grid),
        finished under the cycle watchdog.
    * - R3
@@ -122,10 +122,10 @@ means no test covers the case in this release.
    * - R14
      - The target runs are too slow for CI.
      - high
-     - Each core is its own hierarchy, and the long runs are in ``perf``,
-       outside CI.
-     - The simulation rate printed by every top-level test (about 6,000
-       cycles per second for the whole block).
+     - Each core is its own hierarchy, and the long runs are in ``make
+       perf``, outside CI.
+     - ``.ci/run`` on a clean clone, every per-landing check in 1,756 s on
+       8 cores.
    * - D1
      - An aborted job's rows still in a core reach memory after its aborted
        record. A bus error would use the same drain.
@@ -189,18 +189,21 @@ the requirements and those sections. The faults found, and what was done:
        comparator tree this way.
      - ``perf_window`` (bytes against the minimum).
    * - W2
-     - The minimum assumes all 31 slots hold kept tiles, which a pipelined
-       tile manager cannot reach (1.05 times at 29 slots).
+     - The minimum assumes every KV slot holds a kept tile, which a
+       pipelined tile manager cannot reach (1.05 times with two slots
+       fewer).
      - low
-     - The stricter figure is kept as the reference, and the Traversal
-       section says so.
-     - ``perf_window``.
+     - The stricter figure, optimal replacement through all 30 KV slots, is
+       kept as the reference, and the Traversal section says so.
+     - ``perf_window`` (1.0484 times the minimum with one head).
    * - I1
      - A tensor running past 2^40 wrapped to address 0 with no rule.
      - medium
-     - Addresses are defined modulo 2^40 and software keeps tensors below
-       it (Interface, Descriptor). No check was added.
-     - None.
+     - Every tensor must lie below 2^40, and a descriptor whose Q, K, V or O
+       tensor has its last byte at 2^40 or above is invalid (Interface,
+       Descriptor).
+     - Top-level tests ``address_range`` (each tensor one step past 2^40 - 1
+       by its base, head stride or length) and ``address_wrap``.
    * - A1
      - The abort window started at the oldest started job, so an abort of a
        job not yet fetched on an idle ring was ignored.
@@ -240,9 +243,8 @@ Review of the rotation and V middles
 
 Numerics, Rotation and V middles, with its placement in Microarchitecture and
 its pre-check in Error bound, was reviewed before any RTL by a reviewer who got
-only the requirements and those sections. The scheme is not built, so the fix
-column says what the specification now states, and the tests are to be
-written with the RTL.
+only the requirements and those sections. The scheme is built as the fix
+column states.
 
 .. list-table::
    :header-rows: 1
@@ -270,8 +272,9 @@ written with the RTL.
        a P row half leaves one cycle later than in the plain scheme. PV
        starts from the P buffer's count of finished row groups, so no
        scheduler latency changes, and the FMCU latency stays 14.
-     - None yet. ``test-pquant`` must check the P row latency, and
-       ``test-fmcu`` must issue PV at the earliest cycle after P.
+     - ``test-pquant`` (every row half's codes, scales and code sums
+       against the model), ``test-fmcu`` (PV terms from the code sums and V
+       middles), and the top-level rotation and V middle tests, bit-exact.
    * - M2
      - At ``kw = 64`` the quantizer text reads an empty key half as
        ``hi = lo = +0`` and then merges the halves. With a key length of 80
@@ -284,8 +287,9 @@ written with the RTL.
        the larger ``hi`` and the smaller ``lo``, so an empty half (-inf and
        +inf) takes no part. Only a merged group with ``hi`` below ``lo`` is
        read as ``hi = lo = +0``, which gives the group of Numerics.
-     - None yet. A bit-exact top-level case with the last tile holding 1 to
-       32 keys at g = 64 and g = 128.
+     - Top-level tests ``shapes_d128`` (last tiles of 8 keys at g = 64 and
+       1 key at g = 128), ``lengths`` (1 key at g = 64) and ``multipass``
+       (2 keys at g = 128), bit-exact.
    * - M3
      - ``t`` and ``w`` can overflow with opposite signs although their sum is
        small. A lane of a 64-key group with key 0 at -0x7F7F and keys 1 to 63
@@ -302,7 +306,8 @@ written with the RTL.
        most and ``t + w`` near the weighted sum of the group, so all three
        stay below 2^127 and the sum of two groups is finite. The pre-check
        applies the bound, and its figures did not change.
-     - None yet. A model case in the V preparation set with the group above.
+     - The 2^120 case of ``make test-model``, and the top-level test
+       ``nonfinite_flags`` (a V group at -3.4e38 beside zeros).
    * - M4
      - A key of an edge tile that lies outside the grid (W = 6 with (1,8,8)
        tiles, keys 6 and 7 of every tile row) is masked but not past the key
@@ -318,8 +323,9 @@ written with the RTL.
        and the quantizer forces its codes to 0 from the row-valid bit in
        both modes. Valid tokens fill the first rows of a tile (Traversal,
        Tiles), so in the example the masked keys are rows 48 to 63.
-     - None yet. ``window_edges`` with the slot contents compared to the
-       model.
+     - ``make test-kvq`` (every slot word against the model, with masked
+       rows and lanes), and the windowed edge tiles of 48 valid tokens in the
+       top-level test ``vmid_partial``.
    * - M5
      - The input FIFO is said to grow by the rotation's 23 cycles, from 48
        to 72 entries, but 48 and 23 make 71. The cost table gives 24 entries
@@ -328,16 +334,17 @@ written with the RTL.
      - The read credit counts every beat from its read until it leaves the
        FIFO, so the rotation's 23 cycles add 23 entries, from 48 to 71. The
        text states this once, and the cost table gives the same 23 entries.
-     - None yet. The quantizer's bound checker on FIFO occupancy at one read
-       per cycle.
+     - The quantizer's bound checker asserts at every push that the input
+       FIFO holds fewer than ``DATA_DEPTH`` words, in ``make test-kvq`` and
+       every top-level test.
 
 Review of the crossbar request queues and the quantizer sequencing
 -------------------------------------------------------------------
 
 The Global buffer, Quantizer, Abort drain and Pipeline latencies sections of
 Microarchitecture were reviewed after their RTL, by a reviewer who got only the
-requirements and those sections. The reviewer read no RTL. X1 was then
-checked against the RTL, and the other rows were not.
+requirements and those sections. The reviewer read no RTL. Each row was then
+checked against the RTL, as its fix column says.
 
 .. list-table::
    :header-rows: 1
@@ -403,10 +410,15 @@ checked against the RTL, and the other rows were not.
        A model of the text gives 0.906 of a word per cycle with four cores at
        random phases.
      - medium
-     - Open. Drop the ready only after another client has lost its bank
-       twice in a row. The quantizer unit test has no core traffic.
-     - A top-level measurement of quantizer cycles per item with four cores
-       copying slots.
+     - The quantizer's read ready drops only after the head of another
+       client has lost its bank to the quantizer's read in two cycles in a
+       row, and the quantizer's write head wins its bank except for one
+       yield (Microarchitecture, Global buffer).
+     - ``make test-kvq``, the quantizer joined to the global buffer with
+       four cores copying KV slots: 1,016.1 cycles per KV tile for the tiles
+       that landed ahead (at most 1,024) and 1,070.7 landing just in time (at
+       most 1,088). ``make formal-gbuf_xbar_wait`` bounds the wait of a DMA
+       head and of the quantizer's write head.
    * - X5
      - A core read accepted in the cycle a queued write of its word is
        granted may count that write as still queued, so its count never

@@ -275,7 +275,7 @@ initial state (``+verilator+rand+reset+2``) and stalls on every channel.
 | window_mixed         | windowed and dense jobs with fences in a ring of eight, latency, jitter, bandwidth   | mode changes between jobs, fences, stalls                  |
 |                      | caps and stalls                                                                      |                                                            |
 +----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_whole         | a window of (8,8,8) over 32 tiles of (4,4,4), one more than the KV slots, under a    | residency and eviction with every tile in use;             |
+| window_whole         | a window of (8,8,8) over 32 tiles of (4,4,4), two more than the KV slots, under a    | residency and eviction with every tile in use;             |
 |                      | job watchdog                                                                         | ``CIT_WHOLE_GRID=1`` runs 32x32x32                         |
 +----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
 | window_queued_hits   | lines of (1,8,8) tiles along T, windows of 2 and 3 tiles with groups of 8 query      | hit on a tile whose earlier posts are queued               |
