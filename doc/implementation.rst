@@ -402,8 +402,7 @@ registered decrement inputs through the count update into the registered
 among the ten worst. The ten worst hold endpoints at BC are the address pins
 of the bank macros, driven straight from ``request_row_s1``.
 
-Sub-units that ``make pnr`` lays out, or that give a size in Layout, are
-synthesized alone with ``make synth UNIT=<module>``:
+Some sub-units are also synthesized alone with ``make synth UNIT=<module>``:
 
 .. table:: Sub-units timed alone, ``make synth UNIT=<module>``
 

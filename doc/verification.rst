@@ -837,8 +837,8 @@ the rest it waits for the landing of the next tile. Reading behind the landing
 count would overlap a cold item's reads with its landing, but a tile's bursts
 may return in any order across AXI IDs (Interface), so its beats may not land
 in row order, and the quantizer's drops rely on an item issuing no read before
-its tile has landed (Drops by job tag). That change to the landing and drain
-protocol is not made.
+its tile has landed (Microarchitecture, Drops by job tag). That change to the
+landing and drain protocol is not made.
 
 Quantizer
 ^^^^^^^^^

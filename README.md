@@ -55,13 +55,15 @@ make test       # unit tests and top-level tests, bit-exact against the C++ mode
 make coverage   # line, branch and cover-point coverage of the top-level and unit tests
 make formal     # SymbiYosys proofs at small sizes
 make mutants    # every deliberate test bug of dv/mutants.tsv against its test
+make error-bound  # per-head error of the model against FP32 attention in onnxruntime
 ```
 
-Outside CI, `make perf` runs the long target jobs, `make error-bound` the
-error measurement, `make synth UNIT=<module>` synthesis and timing, `make pnr`
-the layout runs and `make gate UNIT=<module>` the gate-level checks. The
-software that writes a windowed descriptor picks its query tile group with the
-reference model (`cit_cli window-bytes`, see Traversal).
+Outside CI, `make perf` runs the long target jobs, `make synth UNIT=<module>`
+synthesis and timing, `make pnr` the layout runs and `make gate UNIT=<module>`
+the gate-level checks. The last three need the OpenROAD flow scripts with the
+ASAP7 platform, and the gate-level reset check needs Icarus. The software that
+writes a windowed descriptor picks its query tile group with the reference
+model (`cit_cli window-bytes`, see Traversal).
 
 The default build has all three options at 1 (`rtl/cit_default.f`), and the
 build with `CIT_HAS_STA`, `CIT_HAS_SKIP` and `CIT_HAS_INT8OUT` at 0 is
@@ -140,12 +142,13 @@ row is listed under Known issues.
   inputs, and the 3.5-hour run was not repeated for time.
 - The layout of `cit_gbuf_slots` is not run on this release's RTL (after the
   registered decrements), for time.
-- The layout of `cit_dma` missed. Its detailed route needs about 9 GB for three
-  hours and was stopped for memory on the shared machine three times.
+- The layout of `cit_dma` missed after three attempts. Its detailed route
+  needs about 9 GB for three hours, and the last attempt was stopped twice
+  for memory on the shared machine.
 - The layouts of the minimal `cit_rfu_rfe` and of `cit_stmu_agen` did not
   finish, stopped for memory, and were not run again for time.
 - The layouts of `cit_cmd_ring` (both builds), the minimal `cit_cmd_regs`, the
-  six parts of `cit_sas`, `cit_kvq_lane` and `cit_stmu_issue`,
+  six parts of `cit_sas`, `cit_kvq_lane` at 4 lanes, `cit_stmu_issue`,
   `cit_stmu_wtrav`, `cit_stmu_post` and `cit_stmu_resid` are not run, for
   time.
 - `cit_rfu_rowsum` and `cit_post_scale` are past 40,000 cells and have no part
