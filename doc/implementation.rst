@@ -144,8 +144,9 @@ to 0 (Area).
 The macros read in every enabled cycle, and a write cycle returns the word it
 replaces. The single-port model does the same, so model and netlist agree on
 every cycle. A 1R1W read of the word written in the same cycle returns X in
-the model, because the macro does not define it, and every user of a 1R1W
-array has a checker assertion that it never does so.
+the model, because the macro does not define it. The checkers of the pair
+banks, the quantizer's tables and the RAM-backed queue assert that no read
+meets a write of the same word.
 
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
 | Shape (words x bits)          | Wrapper | Used by                                                  | Mapping per instance      |
@@ -396,11 +397,10 @@ lane, so stage 1 of the DPU is only the multiplies and part sums. The scale
 and dequantization multipliers of the DPU are sized to their operands (8 by 8
 significand bits for the BF16 scale product, 20 by 16 for the group term).
 
-``cit_gbuf`` keeps its worst setup paths in the slot allocator, from the
-registered decrement inputs through the count update into the registered
-``gbuf_stmu_alloc_ready`` and ``u_slots.slot_count_q``. No crossbar path is
-among the ten worst. The ten worst hold endpoints at BC are the address pins
-of the bank macros, driven straight from ``request_row_s1``.
+The worst setup path of ``cit_gbuf`` runs from the alloc class port into the
+registered allocation ready and the grant register of the slot allocator. Its
+hold figure is on the address pins of the bank macros, driven straight from
+``request_row_s1``.
 
 Some sub-units are also synthesized alone with ``make synth UNIT=<module>``:
 
