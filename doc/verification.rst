@@ -163,7 +163,6 @@ it checks ``PERF_BUSY`` against two unions of intervals. The lower bound runs
 from each job's first input read to its last output response, and the upper
 bound from its descriptor read to its record response plus 16 cycles.
 
-
 Every abort test also makes the checks below, and ``cit_drain_checker``
 asserts the drain at the unit boundaries in every top-level test.
 
@@ -195,7 +194,6 @@ asserts the drain at the unit boundaries in every top-level test.
   tag, so this is checked at the DMA's inputs.
 * Cover points record that a drain started, met outstanding reads and writes,
   reached ``stmu_cmd_drained``, wrote its record and saw its tag reused.
-
 
 The quantizer's throughput in ``perf_window`` is its service time per KV
 tile: for each K or V work item in done order, the cycles from the later of
@@ -426,7 +424,6 @@ out their windowed jobs. There window_queued_hits, window_reuse, window_cover
 and window_abort_misses only check that their windowed jobs complete invalid
 and move no data.
 
-
 Requirements against the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -514,7 +511,6 @@ make.
 | minimal build rejects the options    | options_invalid, errors, smoke     | status 1 without data, ``BUILD`` and ``ZERO_THRESHOLD`` values                         |
 +--------------------------------------+------------------------------------+----------------------------------------------------------------------------------------+
 
-
 Some rules of the Interface section are not exercised at the ports:
 
 * a W1C write and a new set of the same bit in one cycle, which the ports
@@ -529,7 +525,6 @@ Some rules of the Interface section are not exercised at the ports:
 * a register access presented while ``rst_n`` is low, because the driver
   starts its accesses after reset.
 
-
 Error bound
 -----------
 
@@ -540,7 +535,6 @@ by ``1/sqrt(d)``, Softmax, MatMul) on the same BF16 inputs. The error of a
 head is ``||model - ref||_2 / ||ref||_2``. The top-level ``generator`` test
 runs two heads of the same inputs through the RTL bit-exact, which ties the
 figures below to the design.
-
 
 Coverage
 --------
@@ -554,19 +548,22 @@ a cover point is never hit, when a test leaves no data file, or when an
 exclusion matches no point. Every exclusion has a reason, and only code that
 the design cannot reach is excluded.
 
-Every entry of the cover column of the test plan that is a single event has a
-named cover property, bound into the design by the cover modules of
-``dv/coverage``. The remaining entries (partial query blocks, masked tiles,
-subnormal inputs and the like) are data cases that the scoreboard checks
-bit-exactly. The checkers add their own cover points, among them:
+The cover modules of ``dv/coverage`` bind named cover properties for the
+ring, error and reset events of the cover column: ring wrap, invalid
+descriptor, fence wait, ring halt, descriptor fetch error, record write error,
+bus error status, non-finite input and status, a read and a write in the first
+cycle after reset, and reset with reads in flight. The windowed and abort
+cases of the column are counted and printed by the stream monitor (Results,
+Top level), and the data cases (partial query blocks, masked tiles, subnormal
+inputs and the like) are checked bit-exactly by the scoreboard. The checkers
+add their own cover points, among them:
 
 * ``max_rises_c`` and ``rescale_below_one_c``, the cases where the running
   maximum rises and the rescale factor is below 1. The RFU checker asserts
   the second numerics invariant beside them in every top-level build: the
   running maximum never falls (``a_max_never_falls``), and every rescale
   factor that is not from a NaN maximum is at most 1 and not negative.
-* the drain points: a drain started, met outstanding reads and writes,
-  reached ``stmu_cmd_drained``, wrote its record and saw its tag reused.
+* the drain points of the abort checks (Testbench).
 
 Formal proofs
 -------------
