@@ -121,10 +121,10 @@ row is listed under Known issues.
 - abort_handover fails (`TOP_KNOWN_FAILING`). Its case, an add offered before
   a drain and taken in it, cannot occur because the slot port is ready in
   every cycle, and the test is kept for a port that waits.
-- Target 1 with 8 heads is not measured on this release, because the run takes
-  about an hour and was not repeated for time.
-- Target 2 with 8 heads is not measured on this release, because the run takes
-  about 80 minutes and was not repeated for time.
+- Target 1 with 8 heads is not run on this release's RTL, for time (about an
+  hour of simulation).
+- Target 2 with 8 heads is not run on this release's RTL, for time (about 80
+  minutes of simulation).
 - The long_query and long_key jobs are not run on this release's RTL, for
   time.
 - The coverage percentages of this release's CI run were not recorded. The
@@ -137,9 +137,9 @@ row is listed under Known issues.
   builds, and the minimal builds of `cit_rfu` and `cit_post`, are not run on
   this release's RTL, for time. Their last runs predate the shared pair bank
   and the quantizer and tile manager changes.
-- `cit_gbuf` has not been placed since its decrement inputs were registered.
-  Its last placement, on an earlier RTL, missed setup by 482.0 ps on those
-  inputs, and the 3.5-hour run was not repeated for time.
+- The placement of `cit_gbuf` is not run on this release's RTL, for time
+  (3.5 hours). On an earlier RTL, before its decrement inputs were
+  registered, it missed setup by 482.0 ps on those inputs.
 - The layout of `cit_gbuf_slots` is not run on this release's RTL (after the
   registered decrements), for time.
 - The layout of `cit_dma` missed after three attempts. Its detailed route
