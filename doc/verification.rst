@@ -42,7 +42,7 @@ The testbench is a C++ harness around the Verilated ``cit_top``
 (``dv/tb``). One simulation runs many jobs through one descriptor ring.
 
 +--------------------+----------------------------------------------------------------------------------------------------------+
-| component          | function                                                                                                 |
+| Component          | Function                                                                                                 |
 +====================+==========================================================================================================+
 | AXI4-Lite driver   | register reads and writes with independent address and data start cycles and random ``bready`` and       |
 |                    | ``rready`` stalls                                                                                        |
@@ -210,7 +210,7 @@ Each test is one simulation with a fixed seed (``+seed``, default 1), random
 initial state (``+verilator+rand+reset+2``) and stalls on every channel.
 
 +----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| test                 | stimulus                                                                             | cover points                                               |
+| Test                 | Stimulus                                                                             | Cover points                                               |
 +======================+======================================================================================+============================================================+
 | smoke                | ID, BUILD, STATUS, ZERO_THRESHOLD, unmapped offsets, byte strobes, two jobs held     | register reset values, strobes, W1C, enable, irq, counters |
 |                      | back by CTRL.enable, W1C of IRQ_STATUS                                               |                                                            |
