@@ -843,32 +843,35 @@ Quantizer
 ``make test-kvq`` streams K and V items at d = 64 and 128 with every group
 size and masked rows and lanes, at read latencies of 4, 5 and 6, and fails
 when a service time is above its limit. A second bench joins the quantizer to
-the global buffer with four cores copying KV slots.
+the global buffer with four cores copying KV slots. Every stream passes on this
+release. The service times that the test prints were not recorded from this
+release's run, and the figures given are those of an earlier RTL at read
+latency 5.
 
-+----------------------------------------------+--------+--------------------------+
-| Stream                                       | Limit  | Result at read latency 5 |
-+==============================================+========+==========================+
-| every tile landed ahead, per KV tile         | 1,024  | 1,018.1                  |
-+----------------------------------------------+--------+--------------------------+
-| per queued item, beyond its 512 reads        | 16     | within the limit         |
-+----------------------------------------------+--------+--------------------------+
-| each tile landing while the item ahead       | 1,088  | 1,068.2                  |
-| reads, per KV tile                           |        |                          |
-+----------------------------------------------+--------+--------------------------+
-| with four cores copying KV slots, tiles that | 1,024  | 1,016.1 (25 of 30 tiles) |
-| landed ahead                                 |        |                          |
-+----------------------------------------------+--------+--------------------------+
-| with four cores copying KV slots, landing    | 1,088  | 1,070.7                  |
-| just in time                                 |        |                          |
-+----------------------------------------------+--------+--------------------------+
++------------------------------------------------+--------+--------------------------------------+
+| Stream                                         | Limit  | Result                               |
++================================================+========+======================================+
+| every tile landed ahead, per KV tile           | 1,024  | pass (1,018.1 on an earlier RTL)     |
++------------------------------------------------+--------+--------------------------------------+
+| per queued item, beyond its 512 reads          | 16     | pass                                 |
++------------------------------------------------+--------+--------------------------------------+
+| each tile landing while the item ahead reads,  | 1,088  | pass (1,068.2 on an earlier RTL)     |
+| per KV tile                                    |        |                                      |
++------------------------------------------------+--------+--------------------------------------+
+| with four cores copying KV slots, tiles that   | 1,024  | pass (1,016.1 for 25 of 30 tiles on  |
+| landed ahead                                   |        | an earlier RTL)                      |
++------------------------------------------------+--------+--------------------------------------+
+| with four cores copying KV slots, landing just | 1,088  | pass (1,070.7 on an earlier RTL)     |
+| in time                                        |        |                                      |
++------------------------------------------------+--------+--------------------------------------+
 
 The landing stream is the one the job sees, because tiles land just in time.
 A V item whose tile lands after its K item is done costs its start and the K
 item's pipeline tail, which the 64 cycles above 1,024 allow for. With four
 cores copying KV slots at 3.1 words per cycle, the global buffer holds the
 DMA's landing ready low in about 8.5% of the cycles, so 5 of the 30 tiles land
-late and the average over all 30 is 1,027.1. The test checks the tiles that
-landed ahead.
+late (the average over all 30 was 1,027.1 on the earlier RTL). The test
+checks the tiles that landed ahead.
 
 Tile manager
 ^^^^^^^^^^^^

@@ -92,7 +92,7 @@ row is listed under Known issues.
 | target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | not measured on this release (1.0484 times on an earlier RTL) | `make perf` (perf_window) |
 | target 2 with one head | at least 80%, at most 1.15 times the minimum | 89.52% (2,342,683 busy cycles), 1.0484 times the minimum, bit-exact, key sets of 16,384 query rows checked | `CIT_PERF_HEADS=1 make perf` |
 | quantizer service in the one-head target 2 job | design budget, at most 1,024 cycles per KV tile | 1,206.1 (missed, perf_window fails) | `CIT_PERF_HEADS=1 make perf` |
-| quantizer service, unit test, d = 128 | design budget, at most 1,024 cycles per KV tile | 1,018.1 with every tile landed ahead, 1,016.1 with four cores copying KV slots | `make test-kvq` |
+| quantizer service, unit test, d = 128 | design budget, at most 1,024 cycles per KV tile | passes (1,018.1 with every tile landed ahead and 1,016.1 with four cores copying KV slots on an earlier RTL) | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head over six configurations (missed) | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% | `make test-rfu` |
 | top-level tests, default build | bit-exact | 60 tests, 59 pass bit-exact, abort_handover fails | `make test-top` |
@@ -127,8 +127,9 @@ row is listed under Known issues.
   minutes of simulation).
 - The long_query and long_key jobs are not run on this release's RTL, for
   time.
-- The coverage percentages of this release's CI run were not recorded. The
-  run passed its 90% thresholds and cover points.
+- The figures that CI checks print were not recorded from this release's run,
+  for time: the coverage percentages and the quantizer unit test's service
+  times. Both checks passed their limits in that run.
 - `cit_kvq` is not synthesized on this release's RTL (after its packer queue
   moved to macros), for time.
 - `cit_stmu` is not synthesized on this release's RTL (after the hand-over
