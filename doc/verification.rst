@@ -568,7 +568,7 @@ add their own cover points, among them:
 Formal proofs
 -------------
 
-``make formal`` runs 23 SymbiYosys proofs. Each is a small harness
+``make formal`` runs 24 SymbiYosys proofs. Each is a small harness
 (``cit_*_formal``) that drives the unit's inputs freely, models its
 environment with a few assumptions and states the properties as immediate
 assertions. Every property is also a concurrent assertion of the unit's bound
@@ -588,6 +588,9 @@ cover tasks search 12 to 32 cycles.
 | ``formal-dma_rd_safety``, ``_progress``, | ``cit_dma_rd`` at 4 read trackers      | no ID held twice, a tracker freed by exactly its burst's last beat,    |
 | ``_cover``                               |                                        | tag counts and idle flags, nothing issued for a draining tag, a        |
 |                                          |                                        | tracker whose beats are all sent freed within 1 ready cycle            |
++------------------------------------------+----------------------------------------+------------------------------------------------------------------------+
+| ``formal-dma_rd_drain``                  | ``cit_dma_rd`` at 4 read trackers      | at most one landing beat of a tag accepted after its drain rises, and  |
+|                                          |                                        | only one offered since before the rise (k-induction, depth 3)          |
 +------------------------------------------+----------------------------------------+------------------------------------------------------------------------+
 | ``formal-dma_wr_safety``, ``_beats``,    | ``cit_dma_wr`` at 4 write trackers     | allocation, release and pool conservation, one command-processor write |
 | ``_cover``                               |                                        | in flight, tag counts and idle flags, AW and W in burst order with     |
@@ -629,11 +632,20 @@ staged copy of ``cit_pkg`` is edited for the proofs:
   groups inside a query half, 64-beat operations and the 14-cycle FMCU latency
   are checked only by that checker in simulation, and the intake and the RFU
   are models in the proof.
-* The crossbar proof cuts the banks to 2. Its bounds set the quantizer's drop
-  delay (``DROP_DELAY``, 27 cycles). The DMA's part of that delay, at most one
-  beat of a draining tag landed after the drain, is argued and asserted in
-  simulation, and a stream of the quantizer's unit test lands a beat 26 cycles
-  into the drain, but it is not proved.
+* The crossbar proof cuts the banks to 2. Its bounds and the DMA's landing
+  rule set the quantizer's drop delay (``DROP_DELAY``, 27 cycles). The rule
+  (once ``cmd_unit_drain[t]`` rises, the global buffer accepts at most one
+  landing beat of tag ``t``, and only one offered in every cycle since before
+  the rise) is proved on the read engine alone, with the address generator
+  replaced by assumptions. The tag of each beat is followed from its burst.
+  The tie between this rule and the crossbar bound is the written argument of
+  Microarchitecture, Quantizer, not a joint proof.
+
+Both FIFOs share one set of port assertions. ``cit_fifo_port_checker`` holds
+the occupancy, order, ``push_ready`` and handshake checks, and the checkers
+bound to ``cit_fifo`` and ``cit_fifo_ram`` instantiate it and add only their
+pointer, head-register and RAM-access checks. One harness proves both FIFOs,
+with a parameter choosing which one it instantiates.
 
 Mutants
 -------
@@ -723,7 +735,7 @@ this RTL, and a figure beside it is from an earlier RTL.
 |                                | every cover point hit          | earlier RTL, this release's percentages not        |                                |
 |                                |                                | recorded)                                          |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| formal proofs                  | 23 pass                        | 23 pass                                            | ``make formal``                |
+| formal proofs                  | every proof passes             | 24 of 24 pass                                      | ``make formal``                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | DMA write proof at 16 trackers | pass                           | pass                                               | ``make formal-dma_wr_full``    |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+

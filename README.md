@@ -100,7 +100,7 @@ row is listed under Known issues.
 | window key sets, NumPy against the model | equal | 26 shapes equal | `make test-keysets` |
 | jobs with Lq = 32,768 and with Lk = 32,768 | bit-exact | not measured on this release (both bit-exact on an earlier RTL) | `make perf` (long_query, long_key) |
 | unit tests | self-checking | all pass | `make test` |
-| formal proofs | proved at small sizes | 23 of 23 pass, and the DMA write proof at its full 16 trackers | `make formal`, `make formal-dma_wr_full` |
+| formal proofs | proved at small sizes | 24 of 24 pass, and the DMA write proof at its full 16 trackers | `make formal`, `make formal-dma_wr_full` |
 | mutants (deliberate test bugs) | every row killed, at most two waived | 45 rows, all killed, none waived | `make mutants` |
 | code coverage, default build | 90% of lines and branches, every cover point hit | passes (99.1% of lines and 98.2% of branches on an earlier RTL) | `make coverage` |
 | CI pass on a clean clone | passes | 1,756 s on 8 shared cores | `.ci/run` |
@@ -164,9 +164,6 @@ row is listed under Known issues.
 - The DMA read proof at its full 32 trackers does not finish in the proof
   budget, so `make formal` proves the DMA at 4 read and 4 write trackers, and
   the full sizes are asserted in simulation.
-- The quantizer's drop delay (`DROP_DELAY`, 27 cycles) rests on a DMA landing
-  bound that is argued and asserted but not proved. The buffer's part of the
-  bound is proved (`make formal-gbuf_xbar_wait`).
 - With four cores copying KV slots, 5 of the 30 tiles of the quantizer's unit
   test land late, because no share of the banks is set aside for the DMA
   landing, so that test checks the service only of the tiles that landed
