@@ -834,6 +834,27 @@ V middles in the quantizer
   slot is freed, and can be granted again, only after that decrement, so a
   new tile always lands on a cleared slot. A clear wins over a beat of the
   old tile in the same cycle.
+* The bounds of one block and key half (16 lanes, 512 bits) form a word, and
+  the words are kept on register files behind ``cit_ram_1r1w``, in two
+  copies because each RAM has one read port. The merge copy (64 words) is
+  read by the landing and the read-port copy is one RAM of 32 words per key
+  half, so the V preparation reads both halves of a block in one cycle. A
+  beat reads its word in the cycle the buffer accepts it and is merged in
+  the capture cycle, when both copies are written. The bounds therefore
+  change in the same cycle as the landed count, and the snoop never stalls
+  the landing.
+* A valid bit per slot, key half and block is kept in flops. A word whose
+  bit is low reads as the cleared bound, so a clear resets the slot's 16
+  bits in one cycle and leaves its RAM words as they are.
+* The register files return X for a read of the word being written, and two
+  cases take a register instead. A beat on the block and key half of the
+  beat before it takes that beat's merged word. A port read of the word
+  merged in the same cycle takes the bound from before that merge, as a flop
+  table would return, so the port reads the cycle after ``bound_slot`` and
+  ``bound_block`` with no change at any distance from a beat or a clear. The
+  snoop's checker keeps the flop table as a model, compares the merge and
+  the port with it in every cycle, and asserts that each bypass is taken
+  exactly after a read of the word being written.
 * The V preparation runs 64 steps of four lanes, key group 0 of all eight
   blocks first. Each step takes the group's ``hi`` and ``lo``. At
   ``kw = 32`` they are those of the group's key half. At ``kw = 64`` the two
