@@ -197,7 +197,7 @@ module cit_kvq_land
   assign bound_write_address = {land_entry_q.slot, land_entry_q.block};
 
   for (genvar half = 0; half < 2; half++) begin : g_half
-    assign bound_write[half] = land_valid_q && (land_entry_q.half == 1'(half));
+    assign bound_write[half]   = land_valid_q && (land_entry_q.half == 1'(half));
     assign bound_collide[half] = bound_write[half] && (bound_write_address == bound_read_address);
 
     cit_ram_1r1w #(

@@ -10,30 +10,30 @@ module cit_kvq_land_checker
     localparam int unsigned ENTRY_W     = KVQ_STAGE_SEL_W + 1 + $clog2(BLOCKS),
     localparam int unsigned HALF_W      = KVQ_STAGE_SEL_W + $clog2(BLOCKS)
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              clear_valid,
-    input logic       [                 KVQ_STAGE_SEL_W-1:0] clear_slot,
-    input logic       [                 NUM_STAGE_SLOTS-1:0] [COUNT_W-1:0] landed_count,
-    input logic       [                 KVQ_STAGE_SEL_W-1:0] bound_slot,
-    input logic       [                                 2:0] bound_block,
-    input kvq_bound_t [                                 1:0] [BLOCK_LANES-1:0] bound_pair,
+    input logic                                                          clk,
+    input logic                                                          rst_n,
+    input logic                                                          clear_valid,
+    input logic       [KVQ_STAGE_SEL_W-1:0]                              clear_slot,
+    input logic       [NUM_STAGE_SLOTS-1:0][    COUNT_W-1:0]             landed_count,
+    input logic       [KVQ_STAGE_SEL_W-1:0]                              bound_slot,
+    input logic       [                2:0]                              bound_block,
+    input kvq_bound_t [                1:0][BLOCK_LANES-1:0]             bound_pair,
     // Capture and merge
-    input logic                                              land_valid_q,
-    input logic       [                         ENTRY_W-1:0] land_entry_q,
-    input bf16_t      [                     BLOCK_LANES-1:0] land_value_q,
-    input logic       [NUM_STAGE_SLOTS-1:0][1:0][BLOCKS-1:0] entry_valid_q,
-    input logic                                              merge_bypass_q,
-    input kvq_bound_t [                     BLOCK_LANES-1:0] merge_old,
+    input logic                                                          land_valid_q,
+    input logic       [        ENTRY_W-1:0]                              land_entry_q,
+    input bf16_t      [    BLOCK_LANES-1:0]                              land_value_q,
+    input logic       [NUM_STAGE_SLOTS-1:0][            1:0][BLOCKS-1:0] entry_valid_q,
+    input logic                                                          merge_bypass_q,
+    input kvq_bound_t [    BLOCK_LANES-1:0]                              merge_old,
     // RAM ports
-    input logic                                              merge_read,
-    input logic       [                         ENTRY_W-1:0] merge_read_address,
-    input logic                                              merge_write,
-    input logic       [                         ENTRY_W-1:0] merge_write_address,
-    input logic       [                                 1:0] bound_write,
-    input logic       [                          HALF_W-1:0] bound_write_address,
-    input logic       [                          HALF_W-1:0] bound_read_address,
-    input logic       [                                 1:0] bound_bypass_q
+    input logic                                                          merge_read,
+    input logic       [        ENTRY_W-1:0]                              merge_read_address,
+    input logic                                                          merge_write,
+    input logic       [        ENTRY_W-1:0]                              merge_write_address,
+    input logic       [                1:0]                              bound_write,
+    input logic       [         HALF_W-1:0]                              bound_write_address,
+    input logic       [         HALF_W-1:0]                              bound_read_address,
+    input logic       [                1:0]                              bound_bypass_q
 );
 
   localparam kvq_bound_t BOUND_CLEAR = '{hi: KVQ_BOUND_HI_CLEAR, lo: KVQ_BOUND_LO_CLEAR};
@@ -147,10 +147,9 @@ module cit_kvq_land_checker
 
 endmodule
 
-bind cit_kvq_land
-  cit_kvq_land_checker #(
+bind cit_kvq_land cit_kvq_land_checker #(
     .COUNT_W(BEAT_COUNT_W)
-  ) u_kvq_land_checker (
+) u_kvq_land_checker (
     .merge_read(u_merge_ram.re),
     .merge_read_address(u_merge_ram.raddr),
     .merge_write(u_merge_ram.we),
@@ -159,4 +158,4 @@ bind cit_kvq_land
     .bound_write_address(g_half[0].u_bound_ram.waddr),
     .bound_read_address(g_half[0].u_bound_ram.raddr),
     .*
-  );
+);
