@@ -846,15 +846,16 @@ V middles in the quantizer
 * A valid bit per slot, key half and block is kept in flops. A word whose
   bit is low reads as the cleared bound, so a clear resets the slot's 16
   bits in one cycle and leaves its RAM words as they are.
-* The register files return X for a read of the word being written, and two
+* The register files return X for a read of the word being written, so two
   cases take a register instead. A beat on the block and key half of the
-  beat before it takes that beat's merged word. A port read of the word
-  merged in the same cycle takes the bound from before that merge, as a flop
-  table would return, so the port reads the cycle after ``bound_slot`` and
-  ``bound_block`` with no change at any distance from a beat or a clear. The
-  snoop's checker keeps the flop table as a model, compares the merge and
-  the port with it in every cycle, and asserts that each bypass is taken
-  exactly after a read of the word being written.
+  beat just before it takes that beat's merged word. A port read of the word
+  being merged takes the bound from before the merge, which the flop table
+  returned. The port's data therefore comes the cycle after ``bound_slot``
+  and ``bound_block`` and equals the flop table's in every cycle, the cycles
+  right after a beat or a clear included. The snoop's checker keeps the flop
+  table as a model, compares the merge and the port with it in every cycle,
+  and asserts that each bypass is taken exactly after a read of the word
+  being written.
 * The V preparation runs 64 steps of four lanes, key group 0 of all eight
   blocks first. Each step takes the group's ``hi`` and ``lo``. At
   ``kw = 32`` they are those of the group's key half. At ``kw = 64`` the two
