@@ -72,14 +72,14 @@ module cit_kvq_rotate
 
   // ROW BUFFER AND EXPONENT MAXIMA
   // A row leaves as eight consecutive beats from the cycle its last beat arrives. The next row's
-  // beat b arrives at the earliest in the cycle after beat b was read, so one bank is enough.
+  // beat b arrives at the earliest in the cycle after beat b was read, so one bank is enough and
+  // the register file never reads the beat it writes. The word fields stay in flops.
   // Each pipeline point reads only some fields of its item.
   /* verilator lint_off UNUSEDSIGNAL */
   kvq_item_t in_item;
   kvq_item_t round_item;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [7:0] in_exponent;
-  gbuf_word_t [ROW_BEATS-1:0] row_data_q;
   kvq_word_meta_t [ROW_BEATS-1:0] row_meta_q;
   logic [1:0][7:0] fill_exponent_q;  // per half row, beats 0..3 and 4..7
   logic [7:0] fill_exponent_both;
@@ -100,7 +100,6 @@ module cit_kvq_rotate
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      row_data_q[in_entry.meta.block] <= in_entry.data;
       row_meta_q[in_entry.meta.block] <= in_entry.meta;
       if (in_entry.meta.block[1:0] == 2'd0) begin
         fill_exponent_q[in_entry.meta.block[2]] <= in_exponent;
@@ -160,7 +159,7 @@ module cit_kvq_rotate
   // exponent follow the data in one shift register.
   logic [AT_OUT:0] side_valid_q;
   rotate_side_t [AT_OUT:0] side_q;
-  gbuf_word_t leave_data_q;
+  gbuf_word_t leave_data;  // read register of the row buffer
   logic [7:0] leave_head_exponent;
   rotate_side_t leave_side;
 
@@ -184,10 +183,25 @@ module cit_kvq_rotate
     end
   end
 
+  // The limit is lowered so that the 2,048 bits go on macros. The macro's output register takes
+  // the place of the read register, so the latency is kept.
+  cit_ram_1r1w #(
+      .DEPTH        (ROW_BEATS),
+      .WIDTH        ($bits(gbuf_word_t)),
+      .FLOP_MAX_BITS(0)
+  ) u_row_ram (
+      .clk  (clk),
+      .re   (leave_valid),
+      .raddr(leave_beat),
+      .rdata(leave_data),
+      .we   (in_valid),
+      .waddr(in_entry.meta.block),
+      .wdata(in_entry.data)
+  );
+
   always_ff @(posedge clk) begin
     if (leave_valid) begin
       side_q[0] <= leave_side;
-      leave_data_q <= row_data_q[leave_beat];
     end
     for (int position = 1; position <= AT_OUT; position++) begin
       if (side_valid_q[position-1]) begin
@@ -207,7 +221,7 @@ module cit_kvq_rotate
         logic [15:0] value;
         logic [ 7:0] distance;
         logic [14:0] magnitude;
-        value = leave_data_q[16*lane+:16];
+        value = leave_data[16*lane+:16];
         distance = side_q[0].exponent - value[14:7];
         if ((value[14:7] == 8'd0) || (distance > 8'd14)) begin
           magnitude = '0;

@@ -6,6 +6,7 @@ KVQROT_BUILD := $(abspath $(BUILD))/kvqrot
 KVQROT_RTL := \
 	$(KVQROT_ROOT)/rtl/cit_pkg.sv \
 	$(KVQROT_ROOT)/rtl/cit_kvq_pkg.sv \
+	$(KVQROT_ROOT)/rtl/cit_ram_1r1w.sv \
 	$(KVQROT_ROOT)/rtl/cit_kvq_rotate.sv \
 	$(KVQROT_ROOT)/rtl/cit_kvq_rotate_cross.sv \
 	$(KVQROT_ROOT)/rtl/cit_kvq_rotate_round.sv \
