@@ -9,6 +9,7 @@ rtl/checkers/cit_gbuf_checker.sv
 rtl/checkers/cit_hs_checker.sv
 rtl/checkers/cit_kvq_checker.sv
 rtl/checkers/cit_kvq_land_checker.sv
+rtl/checkers/cit_kvq_match_checker.sv
 rtl/checkers/cit_kvq_rotate_checker.sv
 rtl/checkers/cit_post_checker.sv
 rtl/checkers/cit_pquant_checker.sv

@@ -28,14 +28,16 @@ module cit_kvq_match
     output logic                                                   word_is_k
 );
 
-  localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 3);
+  localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 1);
 
   // ROW MAX-ABS PATH
   // Each pipeline point reads only some fields of its item.
   /* verilator lint_off UNUSEDSIGNAL */
   kvq_item_t push_item;
   kvq_item_t head_item;
-  // The credit of the read sequencer bounds the scale queue; the checker reads its fill.
+  // The credit of the read sequencer bounds the scale queue, so its ready and fill are only
+  // checked.
+  logic scale_push_ready;
   logic [SCALE_COUNT_W-1:0] scale_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic scale_push_valid;
@@ -58,17 +60,15 @@ module cit_kvq_match
       .out_inverse   (scale_push.inverse)
   );
 
-  // The scales sit on a register file. A scale reaches an empty queue's head in the next cycle,
-  // as it did in flops, so the words waiting for it leave no later.
-  cit_kvq_wordq #(
+  cit_fifo_ram #(
       .WIDTH        ($bits(kvq_scale_entry_t)),
       .DEPTH        (SCALE_DEPTH),
-      .WRITE_AROUND (1'b1),
       .FLOP_MAX_BITS(0)
   ) u_scale_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(scale_push_valid),
+      .push_ready(scale_push_ready),
       .push_data (scale_push),
       .pop_valid (scale_pop_valid),
       .pop_ready (scale_pop_ready),

@@ -2,7 +2,6 @@
 module cit_kvq_wordq #(
     parameter  int unsigned WIDTH         = 256,
     parameter  int unsigned DEPTH         = 48,
-    parameter  bit          WRITE_AROUND  = 1'b0,  // push into an empty queue lands in the head
     parameter  int unsigned FLOP_MAX_BITS = 4096,
     localparam int unsigned COUNT_W       = $clog2(DEPTH + 3)
 ) (
@@ -35,20 +34,13 @@ module cit_kvq_wordq #(
   logic [1:0] head_count_q;
   logic pop;
   logic head_room;
-  logic around;
-  logic head_fill;
-  logic [WIDTH-1:0] head_fill_data;
 
   assign pop = pop_valid && pop_ready;
   assign pop_valid = head_count_q != '0;
   assign pop_data = head_q[0];
   assign head_room = (32'(head_count_q) + 32'(read_pending_q) - 32'(pop)) < 2;
   assign ram_read = (stored_q != '0) && head_room;
-
-  // With nothing in the RAM or on its way out, a push can skip the RAM without passing an older
-  // word, so the queue shows it in the next cycle as a flop FIFO would.
-  assign around = WRITE_AROUND && push_valid && (stored_q == '0) && !read_pending_q && head_room;
-  assign ram_write = push_valid && !around;
+  assign ram_write = push_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,15 +74,11 @@ module cit_kvq_wordq #(
       .wdata(push_data)
   );
 
-  // A RAM word and a word around the RAM never land in the same cycle.
-  assign head_fill = read_pending_q || around;
-  assign head_fill_data = read_pending_q ? ram_data : push_data;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_count_q <= '0;
     end else begin
-      head_count_q <= head_count_q + 2'(head_fill) - 2'(pop);
+      head_count_q <= head_count_q + 2'(read_pending_q) - 2'(pop);
     end
   end
 
@@ -99,11 +87,11 @@ module cit_kvq_wordq #(
     if (pop) begin
       head_q[0] <= head_q[1];
     end
-    if (head_fill) begin
+    if (read_pending_q) begin
       if (head_count_q == 2'd0 || (head_count_q == 2'd1 && pop)) begin
-        head_q[0] <= head_fill_data;
+        head_q[0] <= ram_data;
       end else if (head_count_q == 2'd1 || (head_count_q == 2'd2 && pop)) begin
-        head_q[1] <= head_fill_data;
+        head_q[1] <= ram_data;
       end
     end
   end

@@ -20,6 +20,7 @@ KVQ_RTL := \
 	$(KVQ_ROOT)/rtl/checkers/cit_fifo_ram_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_land_checker.sv \
+	$(KVQ_ROOT)/rtl/checkers/cit_kvq_match_checker.sv \
 	$(KVQ_ROOT)/rtl/checkers/cit_kvq_rotate_checker.sv
 
 # The quantizer joined to the global buffer, for the streams with four cores copying slots
