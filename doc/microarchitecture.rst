@@ -458,8 +458,8 @@ unit                contents
                     stage, drops by job tag, staging release, drained flags
 ``cit_kvq_vscale``  V scales and inverse scales, two scale stores
 ``cit_kvq_read``    read sequencer, item table, read return and masking
-``cit_kvq_match``   row max-abs path (``cit_kvq_rowmax``), its scale queue and
-                    the input queue (``cit_kvq_wordq``)
+``cit_kvq_match``   row max-abs path (``cit_kvq_rowmax``), its scale queue
+                    (``cit_fifo_ram``) and the input queue (``cit_kvq_wordq``)
 ``cit_kvq_quant``   quantizer lanes (``cit_kvq_lane``), Q and K packing
                     (``cit_kvq_pack``)
 ``cit_kvq_write``   V corner turn (``cit_kvq_turn``), write arbiter, done
@@ -472,6 +472,13 @@ V words read ahead of their scales (48 words at a latency of 4, 49 at the
 built latency of 5). The read
 credit counts the queue and the reads in flight, so the quantizer reads one
 word per cycle at any read latency from 4 to 6.
+
+The scales wait in the scale queue, a ``cit_fifo_ram`` of ``SCALE_DEPTH``
+entries (half the input queue plus 8, 44 at the built latency) on one
+register-file macro. Its head registers show a scale pushed into an empty
+queue in the next cycle, as a flop FIFO does, so the words waiting for it
+leave in the same cycles. The read credit bounds the queue, and the checker
+of ``cit_kvq_match`` asserts that every scale push is taken.
 
 V scales
 ~~~~~~~~
@@ -762,6 +769,11 @@ total                                             23     15 beats
   maxima are known. The next row's beat ``b`` is written at the earliest in
   the cycle that the old beat ``b`` leaves, so one bank of eight beats is
   enough.
+* The row buffer is a 1R1W register file (``cit_ram_1r1w``, 8 x 256 bits,
+  ``FLOP_MAX_BITS`` 0, four ``fakeregfile_64x64`` in layout). Its registered
+  read is the read-out register, so the stage keeps its eight cycles. A beat
+  is never read in the cycle it is written, because that read returns X.
+  The word fields of the eight beats stay in flops.
 * The cross-beat stages are single-path delay feedback stages. A stage of
   distance ``D`` keeps beats ``0 .. D-1`` of each block of ``2D`` in a
   ``D``-beat delay line, sends out the sums as beats ``D .. 2D-1`` arrive and
@@ -806,7 +818,10 @@ buffer. The three cross-beat stages are instances of
 take the item's kind and tag from the item table, and its head dimension from
 one bit per sequence number that the read sequencer keeps beside the table.
 The staging slot is still released when the item's last word passes the
-masking register.
+masking register. The rotation's checker asserts that the input is whole
+rows, that a row completes only after the one before it has left, and that
+each row-buffer beat is read once between two writes and never in its write
+cycle.
 
 ``make test-kvqrot`` drives the module alone with the worked rows of
 Numerics, Rotation of Q and K, zero and masked rows, d = 64 with one head
@@ -942,7 +957,8 @@ item                             unit           added
 ================================ ============== ======================================
 rotation                         ``cit_kvq``    23 cycles from read to input FIFO,
                                                 23 FIFO entries (48 to 71)
-row buffer and delay lines       ``cit_kvq``    2,048 and 1,968 flops
+row buffer and delay lines       ``cit_kvq``    4 register-file macros,
+                                                1,968 flops
 V ``hi`` and ``lo``              ``cit_kvq``    32,768 flops in place of 15,360
 V preparation                    ``cit_kvq``    6 cycles, 2 RAMs of 16 x 256 bits
 lane stage                       ``cit_kvq``    2 cycles, 16 FP32 subtractors,
