@@ -130,9 +130,9 @@ lint and elaboration. Under ``CIT_FAKERAM`` an array of more than 4,096 bits is
 tiled onto macros by depth and width. An array of 4,096 bits or less stays as
 flops in every build, unless its instance lowers the limit (``FLOP_MAX_BITS``
 of ``cit_ram_1r1w``). The INT8 inverse table of Post, the corner turn banks
-and scale queue of the quantizer, and the two queues on ``cit_fifo_ram`` (the
-pending queue of the tile manager and the packer's write queue) set it to 0
-(Area).
+and rotation row buffer of the quantizer, and the three queues on
+``cit_fifo_ram`` (the pending queue of the tile manager, the packer's write
+queue and the quantizer's scale queue) set it to 0 (Area).
 
 * Single-port arrays use ``fakeram7_64x256`` up to 64 words and
   ``fakeram7_256x256`` above that.
@@ -198,10 +198,14 @@ the model, because the macro does not define it.
      - 1r1w
      - ``cit_kvq_turn``
      - 1 ``fakeregfile_128x64``
-   * - 44 x 48, ``FLOP_MAX_BITS`` 0
+   * - 42 x 48, ``FLOP_MAX_BITS`` 0
      - 1r1w
-     - ``cit_kvq_wordq`` (scale queue)
+     - ``cit_kvq_match`` (scale queue, ``cit_fifo_ram``)
      - 1 ``fakeregfile_64x64``
+   * - 8 x 256, ``FLOP_MAX_BITS`` 0
+     - 1r1w
+     - ``cit_kvq_rotate`` (row buffer)
+     - 4 ``fakeregfile_64x64``
    * - 64 x 256
      - 1r1w
      - ``cit_sas_qbuf``
@@ -230,10 +234,10 @@ the model, because the macro does not define it.
 ``make ram-check`` synthesizes each shape with Yosys, macros included, and
 runs 4,000 cycles of random reads and writes through the netlist and the
 behavioural wrapper in Icarus, with behavioural models of the macros
-(``syn/fakeram_models.v``). All 21 shapes of its list pass, every shape in the
+(``syn/fakeram_models.v``). All 22 shapes of its list pass, every shape in the
 table among them. The list also holds
 the instances that lower the flop limit (written ``DEPTHxWIDTH@LIMIT``:
-64 x 32, 128 x 16, 44 x 48, 30 x 286 and 14 x 274, all at 0), which must map
+64 x 32, 128 x 16, 42 x 48, 8 x 256, 30 x 286 and 14 x 274, all at 0), which must map
 onto macros, and 49 x 270 and 32 x 128, the shapes of the quantizer's queue
 and word RAMs before their change. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
@@ -294,9 +298,9 @@ produced the row.
      - ``sub_side_q`` to ``g_lane[8].u_mul.part_high_s1``
      - ``make synth UNIT=cit_kvq_lane``
    * - ``cit_kvq_rotate``
-     - 54,865
-     - +472.8
-     - ``in_entry`` to ``fill_exponent_q``
+     - 44,331
+     - +483.1
+     - ``in_entry`` to ``leave_exponent_q``
      - ``make synth UNIT=cit_kvq_rotate``
    * - ``cit_stmu_agen``
      - 9,306
@@ -2151,7 +2155,7 @@ array keeps its one-cycle read, so no pipeline depth changes.
    * - scale queue, 44 x 48 (``u_match.u_scale_queue``)
      - 2,112
      - flops (``cit_fifo``)
-     - 1 ``fakeregfile_64x64``, ``FLOP_MAX_BITS`` 0
+     - ``cit_fifo_ram``, 42 x 48 on 1 ``fakeregfile_64x64``, ``FLOP_MAX_BITS`` 0
    * - input queue, 72 x 270 (``u_match.u_data_queue``)
      - 19,440
      - 5 ``fakeregfile_128x64``
@@ -2163,7 +2167,7 @@ array keeps its one-cycle read, so no pipeline depth changes.
    * - rotation row buffer (``u_rotate``)
      - 2,048
      - flops
-     - flops, reason below
+     - 4 ``fakeregfile_64x64``, ``FLOP_MAX_BITS`` 0
 
 The packer's write queue (``u_quant.u_pack``, 16 x 274) is moved with the
 tile manager's queue (Queues on macros).
@@ -2183,12 +2187,19 @@ tile manager's queue (Queues on macros).
   ``fakeregfile_64x64`` at full depth, where the four RAMs with a lowered
   limit would take 8 at half depth.
 * Scale queue. The ``cit_fifo`` of the row max-abs path is replaced by
-  ``cit_kvq_wordq``, the RAM queue with a two-entry head buffer that the
-  input queue uses. Its RAM answers a cycle after the read, so a scale pushed
-  into an empty queue is written around the RAM into the head buffer
-  (``WRITE_AROUND``). It is at the head in the next cycle, as in the flop
+  ``cit_fifo_ram``, which has the ports and cycles of ``cit_fifo`` with its
+  two head words in registers and ``DEPTH - 2`` words in the RAM. A scale
+  pushed into an empty queue is at the head in the next cycle, as in the flop
   FIFO, and the words that wait for it leave in the same cycles as before.
-  The input queue keeps its path through the RAM.
+  The input queue stays on ``cit_kvq_wordq``, the RAM queue with a two-entry
+  head buffer that is filled only through the RAM.
+* Row buffer. The rotation writes one beat per cycle and reads one beat per
+  cycle into its read-out register, and the next row's beat ``b`` is written
+  at the earliest in the cycle after the old beat ``b`` is read. The buffer
+  is a ``cit_ram_1r1w`` of 8 x 256 bits with ``FLOP_MAX_BITS`` 0, whose
+  registered read takes the place of the read-out register (``leave_data``),
+  so the rotation keeps its 23 cycles. The word fields of the beats (8 x 14
+  bits) stay in flops.
 
 The corner turn reads the lanes of a V item only after its last row, and the
 next V item starts its reads once the turn has issued the last lane read
@@ -2196,10 +2207,13 @@ next V item starts its reads once the turn has issued the last lane read
 pass writes one store while the turn reads the other. The checker asserts
 both (``a_turn_read_write``, ``a_store_read_write``), because a read of the
 word being written returns X. The queues read only words written in an
-earlier cycle, and ``a_scale_room`` keeps the scale queue from wrapping onto
-its unread words.
+earlier cycle, and ``a_data_room`` and ``a_scale_push_taken`` keep them from
+wrapping onto their unread words. The rotation reads a row-buffer beat only
+after the cycle it was written and before the next row writes it again
+(``a_row_read_not_written``, ``a_row_write_after_read``,
+``a_row_read_of_written``).
 
-Arrays left in flops:
+Array left in flops:
 
 .. list-table::
    :header-rows: 1
@@ -2223,19 +2237,45 @@ Arrays left in flops:
        per entry for the clear, the landing read issued from the DMA address
        a cycle early, and a bypass for a beat that meets the entry still
        being written. That redesign is not done.
-   * - rotation row buffer (``row_data_q``), 8 x 256
-     - 2,048
-     - One beat written per cycle, one beat read per cycle into
-       ``leave_data_q``, never the same beat in one cycle
-     - The access fits the 1R1W register file, and the read register would
-       become the macro's. It would take 4 ``fakeregfile_64x64`` at an
-       eighth of their depth (about 917 um2) against 11,555 cells (2,304
-       flops) for the buffer and its read register, about 1,700 um2. Not
-       moved, for time.
 
-The rotation row buffer therefore still breaks the rule. Its move saves
-about 800 um2 and puts the macro's 218 ps clock-to-output ahead of the
-alignment stage, and it needs its own run of the unit and top-level tests.
+The rotation alone, before and after its row buffer moved:
+
+.. list-table:: ``make synth UNIT=cit_kvq_rotate``, default build
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - row buffer in flops
+     - 54,865
+     - 7,612
+     - 0
+     - 7,479
+     - +472.8
+     - +33.5
+   * - row buffer on ``cit_ram_1r1w``
+     - 44,331
+     - 5,308
+     - 4
+     - 6,820, of which 917 in macros
+     - +483.1
+     - +7.2
+
+The 2,304 flops of the buffer and its read register are gone, and the area
+falls by 659 um2. The worst setup path is still the exponent maximum of the
+arriving beat, now from ``in_entry`` into ``leave_exponent_q`` (into
+``fill_exponent_q`` before). The path from the macros' read data
+through the alignment into ``align_lanes_q`` keeps +1,381.7 ps at WC, with
+the 218 ps clock-to-output of the macro. The worst hold path at BC now runs
+from ``in_entry`` straight into the macros' data pins (+7.2 ps with the
+50 ps input delay). In ``cit_kvq`` the masking register drives those pins
+directly, as the rotation's output flops drive the input queue's RAM, which
+missed hold by 2.0 ps in the part run below. ``cit_kvq`` was not synthesized
+again after this move.
 
 The part run before and after:
 

@@ -203,7 +203,7 @@ $(SYN_MODELS_DIR)/%_WC.lib:
 # the behavioural model of the wrapper. DEPTHxWIDTH@LIMIT is an instance that sets FLOP_MAX_BITS.
 RAM_SP_SHAPES   := 1024x256
 RAM_1R1W_SHAPES := 16x512 32x512 32x128 49x270 64x512 1024x512 32x256 64x256 128x256 256x256 256x544 16x256 \
-	128x64 72x270 64x128 64x32@0 128x16@0 44x48@0 30x286@0 14x274@0
+	128x64 72x270 64x128 64x32@0 128x16@0 42x48@0 8x256@0 30x286@0 14x274@0
 RAM_LIBS         = $(foreach m,fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 RAM_CHECK_DIR    = $(abspath $(BUILD))/syn/ram_check
 

@@ -104,7 +104,7 @@ timing fix. Each of these is listed under Known issues with its reason.
 | `cit_cmd` and `cit_dma` after synthesis | no negative slack at 2,500 ps | `cit_cmd` +117.7 ps setup at WC, +36.2 ps hold at BC, 71,467 cells (minimal build +126.5 / +36.2 ps, 60,917 cells); `cit_dma` with its reset fixes +1,001.1 / +36.7 ps, 31,091 cells | `make synth-part UNIT=...`, `SYN_BUILD=minimal` |
 | `cit_sas` after synthesis | no negative slack at 2,500 ps | +25.4 ps setup at WC, +16.6 ps hold at BC, 129,196 cells and 148 macros, with the K and V buffer writes registered (-58.2 ps before) | `make synth-part UNIT=cit_sas` |
 | `cit_stmu` after synthesis, 28 residency entries, a KV reserve of 2, 32 issued fetches in the post stage, pending queue on macros | no negative slack at 2,500 ps | on the RTL before the post stage read the drain bit at a hand-over's first offer, which was not synthesized again: +620.4 ps setup at WC, -1.9 ps hold at BC on the write data pins of the pending queue's macros before clock-tree synthesis, 147,661 cells and 5 macros; minimal build +739.1 / -1.9 ps, 70,707 cells. With the queue in flops: +721.7 / +34.2 ps, 193,085 cells (minimal +761.9 ps, 93,655 cells) | `make synth-part UNIT=cit_stmu`, `SYN_BUILD=minimal` |
-| `cit_kvq` after synthesis, whole | no negative slack at 2,500 ps | +863.0 ps setup at WC (worst on the landing snoop's V bounds), -2.0 ps hold at BC on the input queue's RAM data pins before clock-tree synthesis, 468,406 cells and 38 macros, with the V corner turn banks, the V scale and middle words and the scale queue on register-file macros (Implementation, Area); this run was made before the packer queue moved onto macros. With those arrays in flops: +901.3 / -2.0 ps, 753,792 cells and 17 macros. Alone, `cit_kvq_rotate` keeps +472.8 ps and `cit_kvq_lane` +981.5 ps | `make synth-part UNIT=cit_kvq`; `make synth UNIT=cit_kvq_rotate`, `UNIT=cit_kvq_lane` |
+| `cit_kvq` after synthesis, whole | no negative slack at 2,500 ps | +863.0 ps setup at WC (worst on the landing snoop's V bounds), -2.0 ps hold at BC on the input queue's RAM data pins before clock-tree synthesis, 468,406 cells and 38 macros, with the V corner turn banks, the V scale and middle words and the scale queue on register-file macros (Implementation, Area); this run was made before the packer queue moved onto macros. With those arrays in flops: +901.3 / -2.0 ps, 753,792 cells and 17 macros. Alone, `cit_kvq_rotate` keeps +483.1 ps with its row buffer on four register-file macros (44,331 cells) and `cit_kvq_lane` +981.5 ps | `make synth-part UNIT=cit_kvq`; `make synth UNIT=cit_kvq_rotate`, `UNIT=cit_kvq_lane` |
 | `cit_fmcu`, `cit_rfu`, `cit_post` linked | no negative slack at 2,500 ps | `cit_fmcu` +935.1 / +30.8 ps (844,832 cells, both builds); `cit_rfu` +629.9 / -0.5 ps (363,194 cells and 32 macros, 742,934 cells before its score buffers moved to macros); `cit_post` +1,039.7 / -2.0 ps (307,391 cells and 17 macros, 679,207 before; minimal build +1,135.6 / +7.2 ps, 149,131 cells). The hold figures are on RAM pins before clock-tree synthesis | `make synth UNIT=...`, `SYN_BUILD=minimal` |
 | `cit_rfu` and `cit_post` own logic, score and row-group buffers on register-file macros through the shared pair bank (`cit_pair_bank`; the row above is from before the macros) | reported | `cit_rfu` 112,361 cells and 32 macros (493,697 and 24 in flops), +559.7 ps setup at WC, +19.1 ps hold at BC; `cit_post` 92,804 cells and 17 macros (464,629 and 8 in flops), +994.1 ps, -2.0 ps hold at BC on the inverse RAM's address pins before clock-tree synthesis. Before the shared module: 113,957 and 92,813 cells, +629.9 and +1,039.7 ps, on the same worst paths, which do not pass through the buffers. Flop-array bits 5,376 and 9,468 (70,912 and 77,052 in flops) | `make synth-part UNIT=cit_rfu`, `UNIT=cit_post` |
 | `cit_core` linked, FMCU, RFU and Post as timing models | no negative slack at 2,500 ps | +25.4 ps setup at WC, +2.4 ps hold at BC, 1,782,222 cells and 205 macros (2,533,778 and 188 before the RFU and Post buffers moved to macros); minimal build +25.4 / +2.4 ps, 1,620,443 cells and 204 macros | `make synth UNIT=cit_core`, `SYN_BUILD=minimal` |
@@ -161,10 +161,8 @@ with its reason.
   test-kvq`). The 8-head run gives the same picture: 89.83% at 1.0484 times
   the byte minimum, 1,205.7 cycles per KV tile, 8,370 items queued at 532.0
   cycles and 6,222 cold at 698.1 (`make perf`, perf_window).
-- Two arrays of 2 Kbit or more stay in flops in the quantizer (Implementation,
-  Area, Quantizer tables). The rotation row buffer (8 x 256 bits) has an
-  access that fits the 1R1W register file, and moving it would save about 800
-  um2, but it was not moved, for time. The landing snoop's V bounds (32,768
+- One array of 2 Kbit or more stays in flops in the quantizer (Implementation,
+  Area, Quantizer tables). The landing snoop's V bounds (32,768
   bits, 275,610 cells of `cit_kvq`'s 468,406) need two reads, a write and a
   whole-slot clear per cycle without stalling the DMA, and putting them on
   register files needs two copies, valid bits and a bypass, a redesign that
