@@ -130,8 +130,9 @@ lint and elaboration. Under ``CIT_FAKERAM`` an array of more than 4,096 bits is
 tiled onto macros by depth and width. An array of 4,096 bits or less stays as
 flops, unless its instance lowers the limit (``FLOP_MAX_BITS`` of
 ``cit_ram_1r1w``). The INT8 inverse table of Post, the corner turn banks and
-scale queue of the quantizer, and the two queues on ``cit_fifo_ram`` set it
-to 0 (Area).
+rotation row buffer of the quantizer, and the three queues on
+``cit_fifo_ram`` (the tile manager's pending queue, the quantizer's packer
+and scale queues) set it to 0 (Area).
 
 * Single-port arrays use ``fakeram7_64x256`` up to 64 words and
   ``fakeram7_256x256`` above that.
@@ -165,7 +166,11 @@ meets a write of the same word.
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
 | 64 x 512                      | 1r1w    | ``cit_rfu_rescale``                                      | 8 ``fakeregfile_64x64``   |
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
+| 64 x 512                      | 1r1w    | ``cit_kvq_land`` (merge copy)                            | 8 ``fakeregfile_64x64``   |
++-------------------------------+---------+----------------------------------------------------------+---------------------------+
 | 32 x 512                      | 1r1w    | ``cit_rfu``, ``cit_pquant``, ``cit_post``                | 8 ``fakeregfile_64x64``   |
++-------------------------------+---------+----------------------------------------------------------+---------------------------+
+| 32 x 512                      | 1r1w    | ``cit_kvq_land`` (read copy per key half)                | 8 ``fakeregfile_64x64``   |
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
 | 72 x 270                      | 1r1w    | ``cit_kvq_wordq`` (input queue)                          | 5 ``fakeregfile_128x64``  |
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
@@ -173,7 +178,9 @@ meets a write of the same word.
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
 | 128 x 16, ``FLOP_MAX_BITS`` 0 | 1r1w    | ``cit_kvq_turn``                                         | 1 ``fakeregfile_128x64``  |
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
-| 44 x 48, ``FLOP_MAX_BITS`` 0  | 1r1w    | ``cit_kvq_wordq`` (scale queue)                          | 1 ``fakeregfile_64x64``   |
+| 42 x 48, ``FLOP_MAX_BITS`` 0  | 1r1w    | ``cit_kvq_match`` (``cit_fifo_ram``)                     | 1 ``fakeregfile_64x64``   |
++-------------------------------+---------+----------------------------------------------------------+---------------------------+
+| 8 x 256, ``FLOP_MAX_BITS`` 0  | 1r1w    | ``cit_kvq_rotate`` (row buffer)                          | 4 ``fakeregfile_64x64``   |
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
 | 64 x 256                      | 1r1w    | ``cit_sas_qbuf``                                         | 4 ``fakeregfile_64x64``   |
 +-------------------------------+---------+----------------------------------------------------------+---------------------------+
@@ -193,7 +200,7 @@ included, and runs 4,000 cycles of random reads and writes through the netlist
 and the behavioural wrapper in Icarus, with behavioural models of the macros
 (``syn/fakeram_models.v``). Its list holds every shape of the table, the
 instances that lower the flop limit (written ``DEPTHxWIDTH@LIMIT``) and two
-shapes that no instance uses now, 21 in all, and all pass. The check fails
+shapes that no instance uses now, 22 in all, and all pass. The check fails
 when the read-row register is bypassed, so it does see a wrong row select.
 
 Pair banks
@@ -413,7 +420,7 @@ Some sub-units are also synthesized alone with ``make synth UNIT=<module>``:
    +----------------------------+--------------------+---------------+----------------------------------------------------------+
    | ``cit_kvq_lane``, 16 lanes | 114,386            | +981.5        | ``sub_side_q`` to ``g_lane[8].u_mul.part_high_s1``       |
    +----------------------------+--------------------+---------------+----------------------------------------------------------+
-   | ``cit_kvq_rotate``         | 54,865             | +472.8        | ``in_entry`` to ``fill_exponent_q``, from the input port |
+   | ``cit_kvq_rotate``         | 44,331 and 4 macros| +483.1        | ``in_entry`` to ``leave_exponent_q``, from the input port|
    +----------------------------+--------------------+---------------+----------------------------------------------------------+
    | ``cit_cmd_ring``           | 37,068             | +853.8        |                                                          |
    +----------------------------+--------------------+---------------+----------------------------------------------------------+
@@ -671,11 +678,23 @@ instead where the rule needs it:
   macro with 16 of its 64 bits used. A 64-bit word of four segments would
   need 7,680 flops of held keys ahead of the write, against the 1,536 of the
   row hold;
-* the quantizer's scale queue, 44 x 48 (``u_match.u_scale_queue``), which is a
-  ``cit_kvq_wordq`` with a two-entry head buffer. A scale pushed into an empty
-  queue is written around the RAM into the head buffer (``WRITE_AROUND``), so
-  it is at the head in the next cycle, as in a flop FIFO;
-* the two queues on ``cit_fifo_ram`` (RAM-backed queues).
+* the quantizer's rotation row buffer, 8 x 256 (``u_rotate``). One beat is
+  written and one read per cycle, never the same beat, and the RAM's
+  registered read takes the place of the old read register, so the rotation
+  keeps its latency. Four ``fakeregfile_64x64`` replace 2,048 flops and
+  their read multiplexer;
+* the three queues on ``cit_fifo_ram`` (RAM-backed queues), the quantizer's
+  scale queue (42 x 48 in the RAM behind two head registers) among them.
+
+The landing snoop's V bounds (32,768 bits) take a read-modify-write per
+landing beat, a read of both key halves per cycle for the V scale pass and a
+whole-slot clear, and the landing is never stalled. They are kept in three
+RAMs under the default limit: a 64 x 512 merge copy read as a beat is
+accepted, and one 32 x 512 read copy per key half, all written with the
+merged word. A valid bit per slot, key half and block stays in flops, so a
+slot clears in one cycle and an invalid word reads as the cleared bound. Two
+bypass registers cover a beat on the word that the previous beat wrote and a
+port read of the word being merged (Microarchitecture, Quantizer).
 
 The V scale and middle words of the quantizer (``u_vscale``) are two RAMs of
 64 x 128 with the kind as the upper address bit. RAM 0 holds the scales of key
@@ -684,7 +703,7 @@ one write and one read per cycle and maps to macros under the default limit.
 The corner turn reads the lanes of a V item only after its last row, and the V
 scale pass writes one store while the turn reads the other. The checker
 asserts both (``a_turn_read_write``, ``a_store_read_write``), and
-``a_scale_room`` keeps the scale queue from wrapping onto its unread words.
+``a_scale_push_taken`` that every scale push finds room.
 
 Arrays left in flops
 ~~~~~~~~~~~~~~~~~~~~
@@ -699,24 +718,6 @@ except those below.
      - Bits
      - Ports and access
      - Reason for flops
-   * - ``cit_kvq`` landing snoop V bounds (``lane_bound_q``), 4 slots x 2 key
-       halves x 8 blocks x 16 lanes x (hi, lo)
-     - 32,768
-     - Every landing beat reads the 512-bit entry of its slot, key half and
-       block and writes back the merged bounds in the same cycle. The V scale
-       pass reads the entries of both key halves of a block in every cycle,
-       while beats of other tiles land. A clear sets the 16 entries of a slot
-       at once.
-     - Two reads and one write per cycle and a whole-slot clear, and the snoop
-       cannot stall the DMA. Register files would need two copies of each key
-       half, a valid bit per entry for the clear, the landing read issued a
-       cycle early and a bypass. That redesign is not done.
-   * - ``cit_kvq`` rotation row buffer (``row_data_q``), 8 x 256
-     - 2,048
-     - One beat written and one read per cycle, never the same beat
-     - The access fits the register file, and 4 ``fakeregfile_64x64`` (about
-       917 um2) would replace about 1,700 um2 of flops and read register. Not
-       moved, for time.
    * - ``cit_post`` output queue (``u_out``), 10 x 303
      - 3,030
      - FIFO with its head shown on the DMA write port in the cycle it is read

@@ -3,8 +3,7 @@ module cit_kvq_checker
   import cit_pkg::*;
 #(
     parameter int unsigned READ_LATENCY = GBUF_RD_LATENCY,
-    parameter int unsigned DATA_DEPTH   = 48,
-    parameter int unsigned SCALE_DEPTH  = 32
+    parameter int unsigned DATA_DEPTH   = 48
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -34,7 +33,6 @@ module cit_kvq_checker
     input logic                            main_read_first,
     input logic         [READ_LATENCY-1:0] return_valid_q,
     input logic                            data_push,
-    input logic                            scale_push_valid,
     input logic                            write_push_valid,
     input logic                            write_push_ready,
     input logic                            scale_pending_q,
@@ -54,7 +52,6 @@ module cit_kvq_checker
     input logic                            dec_push_valid,
     input slot_id_t                        dec_push_slot,
     input logic         [             7:0] data_stored,
-    input logic         [             7:0] scale_stored,
     input logic                            turn_bank_write,
     input logic                            turn_bank_read,
     input logic                            store_half_write,
@@ -204,11 +201,6 @@ module cit_kvq_checker
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_stored < 8'(DATA_DEPTH))
   else $error("input queue overflow");
-
-  a_scale_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scale_push_valid |-> scale_stored < 8'(SCALE_DEPTH))
-  else $error("scale queue overflow");
 
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_push_valid |-> write_push_ready)
@@ -361,11 +353,9 @@ endmodule
 
 bind cit_kvq cit_kvq_checker #(
     .READ_LATENCY(READ_LATENCY),
-    .DATA_DEPTH  (DATA_DEPTH),
-    .SCALE_DEPTH (SCALE_DEPTH)
+    .DATA_DEPTH  (DATA_DEPTH)
 ) u_kvq_checker (
     .return_valid_q(u_read.return_valid_q),
-    .scale_push_valid(u_match.scale_push_valid),
     .write_push_valid(u_quant.u_pack.write_push_valid),
     .write_push_ready(u_quant.u_pack.write_push_ready),
     .scale_pending_q(u_quant.u_pack.scale_pending_q),
@@ -378,7 +368,6 @@ bind cit_kvq cit_kvq_checker #(
     .dec_push_ready(u_work.dec_push_ready),
     .dec_push_slot(u_work.dec_push.stage.slot),
     .data_stored(8'(u_match.u_data_queue.stored_q)),
-    .scale_stored(8'(u_match.u_scale_queue.stored_q)),
     .turn_bank_write(u_write.u_turn.in_valid && u_write.u_turn.segment_complete),
     .turn_bank_read(u_write.u_turn.drain_issue && u_write.u_turn.drain_issue_lane),
     .store_half_write(u_vscale.half_write),

@@ -157,10 +157,10 @@ row is listed under Known issues.
 - The gate-level checks are not run for `cit_sas`, `cit_stmu`, `cit_kvq`,
   `cit_gbuf`, `cit_fmcu`, `cit_rfu` and `cit_post`, because each build of
   `cit_top` with one of them needs about 9 GB and an hour or more.
-- Two arrays of 2 Kbit or more stay in flops in the quantizer. The rotation
-  row buffer fits a register file and was not moved, for time, and the
-  landing snoop's V bounds need two reads, a write and a whole-slot clear per
-  cycle (Implementation, Area).
+- The quantizer's unit test lands beats in address order, so it never
+  reaches the landing snoop's merge bypass (a beat on the word that the beat
+  before it wrote). Only the top-level tests reach it, and the snoop's
+  checker compares every bound with a flop model of the table.
 - The DMA read proof at its full 32 trackers does not finish in the proof
   budget, so `make formal` proves the DMA at 4 read and 4 write trackers, and
   the full sizes are asserted in simulation.
