@@ -371,12 +371,11 @@ before clock-tree synthesis (Constraints).
        -1.9 ps on an earlier RTL)
      -
      -
-   * - ``cit_kvq``
+   * - ``cit_kvq``, own logic
      - both
-     - not measured on this release (468,406 and 38 macros, +863.0 and
-       -2.0 ps on an earlier RTL)
-     -
-     -
+     - 171,877 and 71 macros
+     - +719.5
+     - -2.0, RAM data pins
    * - ``cit_top``, own logic
      - each
      - 15
@@ -644,9 +643,8 @@ technology mapping.
      - 10,829
      - 256
    * - ``cit_kvq``
-     - not measured on this release (468,406 and 38 macros, 69,815 um2 on
-       an earlier RTL)
-     -
+     - 171,877 and 71 macros
+     - 39,845
      -
    * - ``cit_stmu``
      - not measured on this release (147,661 and 5 macros on an earlier RTL)
