@@ -49,6 +49,18 @@ export MACRO_PLACE_HALO   = 2 2
 # The fakerams have no layout, so their GDS cells are empty.
 export GDS_ALLOW_EMPTY    = fake.*
 
+# DMA FLOORPLAN
+# cit_dma has 3,003 ports (the AXI data in both directions, the landing port and four
+# core write beats) on 4,107 um2 of cells. At 40% its 405 um edge holds them at nearly
+# two tracks apart, and the detailed route ran for hours in 9 GB on the pin escapes. At
+# 20% the edge is about 570 um, the pins are kept three tracks apart, and the lower
+# density spreads the cells out towards them.
+ifeq ($(DESIGN_NAME),cit_dma)
+CORE_UTILIZATION           = 20
+PLACE_DENSITY              = 0.35
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
 # GLOBAL BUFFER FLOORPLAN
 # The synthesized netlist is flat, and the hierarchical macro placer made no progress on it
 # in 23 minutes, so the 64 bank macros are placed by script. Pins stay off the edges
