@@ -2,29 +2,29 @@
 module cit_rfu_rowsum
   import cit_pkg::*;
 #(
-    parameter int unsigned CONTEXT_W = 8
+    parameter int unsigned CONTEXT_W  = 8,
+    parameter int unsigned CHUNK_KEYS = 16  // keys per chunk, a power of two
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    // one 16-key chunk; chunks of a row half arrive in order 0..3
-    input  logic                        chunk_valid,
-    input  logic  [          1:0]       chunk_index,
-    input  logic  [CONTEXT_W-1:0]       chunk_context,
-    input  logic  [         15:0][31:0] chunk_p,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // one chunk; chunks of a row half arrive in order 0..3
+    input  logic                         chunk_valid,
+    input  logic  [           1:0]       chunk_index,
+    input  logic  [ CONTEXT_W-1:0]       chunk_context,
+    input  logic  [CHUNK_KEYS-1:0][31:0] chunk_p,
     // row-half sum, looked up against its context by the parent
-    output logic                        sum_valid,
-    output logic  [CONTEXT_W-1:0]       sum_context,
-    input  fp32_t                       sum_l_old,
-    input  fp32_t                       sum_r,
-    input  logic                        sum_first,
+    output logic                         sum_valid,
+    output logic  [ CONTEXT_W-1:0]       sum_context,
+    input  fp32_t                        sum_l_old,
+    input  fp32_t                        sum_r,
+    input  logic                         sum_first,
     // updated row sum
-    output logic                        l_valid,
-    output logic  [CONTEXT_W-1:0]       l_context,
-    output fp32_t                       l_new
+    output logic                         l_valid,
+    output logic  [ CONTEXT_W-1:0]       l_context,
+    output fp32_t                        l_new
 );
 
-  localparam int unsigned CHUNK_KEYS = 16;
-  localparam int unsigned TREE_LEVELS = 4;
+  localparam int unsigned TREE_LEVELS = $clog2(CHUNK_KEYS);
   localparam fp32_t FP32_NEG_ZERO = 32'h8000_0000;
 
   typedef struct packed {
@@ -33,7 +33,7 @@ module cit_rfu_rowsum
   } chunk_tag_t;
 
   // CHUNK TREE
-  // Level k holds 16 >> k partial sums; each level is one two-stage adder row.
+  // Level k holds CHUNK_KEYS >> k partial sums; each level is one two-stage adder row.
   logic       level_valid_q[0:2*TREE_LEVELS];
   chunk_tag_t level_tag_q  [0:2*TREE_LEVELS];
   fp32_t      leaf_q       [     CHUNK_KEYS];
