@@ -2,20 +2,24 @@
 module cit_fmcu_dpu
   import cit_pkg::*;
   import cit_fp_pkg::*;
-(
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               beat_valid_s1,
-    input  logic                               op_pv_s1,
-    input  logic                               head_dim_128_s1,
-    input  logic [      1:0]                   width_s1,
-    input  logic [LANES-1:0][             3:0] narrow_s1,
-    input  logic [LANES-1:0][             8:0] wide_s1,
-    input  logic [      3:0][            15:0] row_scales_s1,
-    input  logic [      3:0][            15:0] beat_scales_s1,
-    input  logic [      3:0][P_CODE_SUM_W-1:0] row_sums_s1,
-    input  logic [      3:0][            15:0] beat_mids_s5,
-    output logic [      1:0][            31:0] value_s14
+#(
+    parameter  int unsigned GROUP_LANES = 32,  // lanes of each scale group
+    localparam int unsigned NUM_GROUPS  = 4,
+    localparam int unsigned DPU_LANES   = NUM_GROUPS * GROUP_LANES
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   beat_valid_s1,
+    input  logic                                   op_pv_s1,
+    input  logic                                   head_dim_128_s1,
+    input  logic [          1:0]                   width_s1,
+    input  logic [DPU_LANES-1:0][             3:0] narrow_s1,
+    input  logic [DPU_LANES-1:0][             8:0] wide_s1,
+    input  logic [          3:0][            15:0] row_scales_s1,
+    input  logic [          3:0][            15:0] beat_scales_s1,
+    input  logic [          3:0][P_CODE_SUM_W-1:0] row_sums_s1,
+    input  logic [          3:0][            15:0] beat_mids_s5,
+    output logic [          1:0][            31:0] value_s14
 );
 
   // Group width codes shared with cit_fmcu
@@ -23,10 +27,8 @@ module cit_fmcu_dpu
   localparam logic [1:0] WIDTH_64 = 2'd1;
   localparam logic [1:0] WIDTH_128 = 2'd2;
 
-  localparam int unsigned NUM_GROUPS = 4;
-  localparam int unsigned GROUP_LANES = 32;
   localparam int unsigned PART_LANES = 8;
-  localparam int unsigned NUM_PARTS = LANES / PART_LANES;
+  localparam int unsigned NUM_PARTS = DPU_LANES / PART_LANES;
   localparam int unsigned PARTS_PER_GROUP = GROUP_LANES / PART_LANES;
   localparam int unsigned PRODUCT_W = 13;  // 4-bit signed times 9-bit signed
   localparam int unsigned PART_W = 16;
@@ -69,12 +71,12 @@ module cit_fmcu_dpu
   // MULTIPLIERS AND FIRST TREE LEVELS
   // The operands come selected from cit_fmcu flops. Narrow is Q (QK) or V (PV), and wide is K
   // sign-extended or P zero-extended to 9 bits.
-  logic signed [PRODUCT_W-1:0] product_s1[LANES];
+  logic signed [PRODUCT_W-1:0] product_s1[DPU_LANES];
   logic signed [PART_W-1:0] part_s1[NUM_PARTS];
   logic signed [PART_W-1:0] part_s2[NUM_PARTS];
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < DPU_LANES; lane++) begin
       product_s1[lane] = PRODUCT_W'($signed(narrow_s1[lane]) * $signed(wide_s1[lane]));
     end
     for (int part = 0; part < NUM_PARTS; part++) begin
@@ -91,7 +93,7 @@ module cit_fmcu_dpu
     end
   end
 
-  // GROUP SUMS OF 32 LANES
+  // GROUP SUMS
   logic signed [GROUP_SUM_W-1:0] group_sum_s2[NUM_GROUPS];
   logic signed [GROUP_SUM_W-1:0] group_sum_s3[NUM_GROUPS];
 
