@@ -2,7 +2,9 @@
 module cit_stmu_post
   import cit_pkg::*;
   import cit_stmu_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = 48  // more than the Q and KV slots a core can hold
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     // Job fields that posts repeat
@@ -32,7 +34,6 @@ module cit_stmu_post
 );
 
   localparam int unsigned PENDING_DEPTH = 32;
-  localparam int unsigned QUEUE_DEPTH = 48;  // more than the Q and KV slots a core can hold
   localparam int unsigned DONE_W = $clog2(2 * PENDING_DEPTH + 1);
   localparam int unsigned Q_INDEX_W = $clog2(NUM_Q_SLOTS);
   localparam int unsigned KV_INDEX_W = $clog2(NUM_KV_SLOTS);
