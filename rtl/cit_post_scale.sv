@@ -3,8 +3,9 @@ module cit_post_scale
   import cit_pkg::*;
   import cit_fp_pkg::*;
 #(
-    localparam int unsigned BUF_W = $clog2(POST_RG_BUFS),
-    localparam int unsigned VALUES = NUM_DPUS * 2
+    parameter  int unsigned ROWS   = NUM_DPUS,  // rows of a row group
+    localparam int unsigned BUF_W  = $clog2(POST_RG_BUFS),
+    localparam int unsigned VALUES = ROWS * 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +47,7 @@ module cit_post_scale
 
   localparam int unsigned MAG_W = 31;
   localparam int unsigned CHUNKS = 4;  // 32-lane chunks of a 128-lane row
-  localparam int unsigned ITEM_W = $clog2(NUM_DPUS * CHUNKS);
+  localparam int unsigned ITEM_W = $clog2(ROWS * CHUNKS);
   localparam int unsigned FRONT_STAGES = 2 * FP_MUL_LATENCY;
 
   typedef struct packed {
@@ -63,7 +64,7 @@ module cit_post_scale
   // GROUP MAX-ABS
   // Running max-abs per row and chunk, kept per buffer so that a pass can read one buffer
   // while the next row group fills the other. Non-finite and subnormal values count as zero.
-  logic [MAG_W-1:0] chunk_max_q[POST_RG_BUFS][NUM_DPUS][CHUNKS];
+  logic [MAG_W-1:0] chunk_max_q[POST_RG_BUFS][ROWS][CHUNKS];
   logic [VALUES-1:0][MAG_W-1:0] fill_magnitude;
 
   always_comb begin
@@ -75,7 +76,7 @@ module cit_post_scale
 
   always_ff @(posedge clk) begin
     for (int buffer = 0; buffer < POST_RG_BUFS; buffer++) begin
-      for (int row = 0; row < NUM_DPUS; row++) begin
+      for (int row = 0; row < ROWS; row++) begin
         for (int chunk = 0; chunk < CHUNKS; chunk++) begin
           if (fill_valid && (fill_buffer == BUF_W'(buffer))) begin
             if (fill_first) begin
@@ -131,7 +132,11 @@ module cit_post_scale
   logic [MAG_W-1:0] pair_max[2];
   logic [MAG_W-1:0] row_max[CHUNKS];
 
-  assign pass_item = '{buffer: pass_buffer_q, row: pass_item_q[ITEM_W-1:2], chunk: pass_item_q[1:0]};
+  assign pass_item = '{
+          buffer: pass_buffer_q,
+          row: 3'(pass_item_q[ITEM_W-1:2]),
+          chunk: pass_item_q[1:0]
+      };
 
   always_comb begin
     for (int chunk = 0; chunk < CHUNKS; chunk++) begin
@@ -265,8 +270,9 @@ module cit_post_scale
 
   // SCALE TABLES
   // The inverse table is 2,048 bits, under the wrapper's limit, and is put on a macro all the
-  // same, because one fakeregfile_64x64 is smaller than its flops and 64-to-1 multiplexer.
-  bf16_t scale_table_q[POST_RG_BUFS][NUM_DPUS][CHUNKS];
+  // same, because one fakeregfile_64x64 is smaller than its flops and 64-to-1 multiplexer. It
+  // keeps all eight rows at a reduced ROWS, because its address takes the whole row field.
+  bf16_t scale_table_q[POST_RG_BUFS][ROWS][CHUNKS];
   fp32_t done_inverse;
 
   always_ff @(posedge clk) begin
