@@ -128,9 +128,11 @@ def stopped_at(logs):
     return f"no final report, stopped in {step}" + (f": {errors[0]}" if errors else "")
 
 
-def evaluate(work, run):
+def evaluate(work, run, sizes):
     unit, build, parent = (run.split("@") + [""])[:3]
     size = f"part of {parent}" if parent else "full"
+    if unit in sizes:
+        size += f", {sizes[unit]}"
     folder = work / f"{unit}_{build}"
     logs = folder / "logs" / "asap7" / unit / "base"
     results = folder / "results" / "asap7" / unit / "base"
@@ -186,10 +188,13 @@ def evaluate(work, run):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", type=Path, required=True, help="folder holding <unit>_<build> run folders")
+    parser.add_argument("--size", action="append", default=[], metavar="UNIT=PARAMS",
+                        help="parameters that reduce a unit, as its runs were made")
     parser.add_argument("runs", nargs="+", help="unit@build, or unit@build@parent for a part of a larger unit")
     args = parser.parse_args()
 
-    rows = [evaluate(args.work, run) for run in args.runs]
+    sizes = dict(entry.split("=", 1) for entry in args.size)
+    rows = [evaluate(args.work, run, sizes) for run in args.runs]
     header = ("unit", "build", "size", "cells at synthesis", "routed/unrouted", "DRC", "port delays", "WNS WC (ps)", "WHS BC (ps)",
               "time (min)", "memory (GB)", "result")
     lines = [header]

@@ -1,45 +1,93 @@
 # LAYOUT
 # Each run is UNIT@BUILD, or UNIT@BUILD@PARENT for a part that is laid out in place of a
-# unit past 40,000 cells (Implementation, Layout). cit_rfu_rowsum and cit_post_scale are
-# themselves past 40,000 cells, so only their parts cit_fp32_add, cit_fp32_mul and cit_recip
-# are laid out. A part runs in both builds only if it has a build option of its own. Units
-# whose RTL is stable come first, so that a partial run covers the most units, and the
-# parts of cit_stmu that were last changed come last.
+# unit past 40,000 cells (Implementation, Layout). A part runs in both builds only if it has
+# a build option of its own. A part past 40,000 cells runs at a reduced size, set by its
+# parameters in PNR_PARAMS_<part>, and the table names them. The glue of a unit around its
+# parts is not laid out. cit_kvq_land and cit_kvq_rotate are listed but wait for their move
+# onto register files.
 PNR_RUNS ?= \
   cit_dma@default \
-  cit_rfu_rfe@default@cit_rfu \
-  cit_fp32_add@default@cit_fmcu_dpu \
-  cit_fp32_mul@default@cit_pquant \
-  cit_recip@default@cit_pquant \
-  cit_gbuf_slots@default@cit_gbuf \
-  cit_gbuf_bank@default@cit_gbuf \
-  cit_post_recip@default@cit_post \
-  cit_rfu_rfe@minimal@cit_rfu \
   cit_cmd_ring@default@cit_cmd \
   cit_cmd_ring@minimal@cit_cmd \
   cit_cmd_regs@default@cit_cmd \
   cit_cmd_regs@minimal@cit_cmd \
   cit_cmd_track@default@cit_cmd \
   cit_cmd_abort@default@cit_cmd \
+  cit_stmu_agen@default@cit_stmu \
+  cit_stmu_trav@default@cit_stmu \
+  cit_stmu_issue@default@cit_stmu \
+  cit_stmu_wtrav@default@cit_stmu \
+  cit_stmu_post@default@cit_stmu \
+  cit_stmu_resid@default@cit_stmu \
+  cit_fifo_ram@default@cit_stmu \
+  cit_gbuf_bank@default@cit_gbuf \
+  cit_gbuf_slots@default@cit_gbuf \
+  cit_gbuf@default \
+  cit_kvq_match@default@cit_kvq \
+  cit_kvq_lane@default@cit_kvq \
+  cit_kvq_pack@default@cit_kvq \
+  cit_kvq_read@default@cit_kvq \
+  cit_kvq_vscale@default@cit_kvq \
+  cit_kvq_write@default@cit_kvq \
+  cit_kvq_land@default@cit_kvq \
+  cit_kvq_rotate@default@cit_kvq \
   cit_sas_intake@default@cit_sas \
   cit_sas_issue@default@cit_sas \
   cit_sas_dispatch@default@cit_sas \
   cit_sas_flow@default@cit_sas \
   cit_sas_kvbuf@default@cit_sas \
   cit_sas_qbuf@default@cit_sas \
-  cit_kvq_lane@default@cit_kvq \
-  cit_stmu_agen@default@cit_stmu \
-  cit_stmu_trav@default@cit_stmu \
-  cit_stmu_issue@default@cit_stmu \
-  cit_stmu_wtrav@default@cit_stmu \
-  cit_stmu_post@default@cit_stmu \
-  cit_stmu_resid@default@cit_stmu
+  cit_fmcu_dpu@default@cit_fmcu \
+  cit_fp32_add@default@cit_fmcu_dpu \
+  cit_rfu_rfe@default@cit_rfu \
+  cit_rfu_rfe@minimal@cit_rfu \
+  cit_rfu_rowsum@default@cit_rfu \
+  cit_rfu_rescale@default@cit_rfu \
+  cit_rfu_rescale@minimal@cit_rfu \
+  cit_pair_bank@default@cit_rfu \
+  cit_fp32_mul@default@cit_pquant \
+  cit_recip@default@cit_pquant \
+  cit_post_recip@default@cit_post \
+  cit_post_scale@default@cit_post \
+  cit_post_out@default@cit_post \
+  cit_post_quant@default@cit_post \
+  cit_post_walk@default@cit_post
 
+# REDUCED SIZES
 # The lanes of cit_kvq_lane are identical, and 16 of them are past 40,000 cells, so the
 # part is laid out with 4.
-PNR_PARAMS_cit_kvq_lane = LANE_COUNT 4
+PNR_PARAMS_cit_kvq_lane = LANE_COUNT 4 META_W 31
 
-PNR_TABLE   = $(PYTHON) $(SYN_DIR)/pnr_table.py --work $(abspath $(BUILD))/syn
+# The four core queues of cit_stmu_post take it to 44,591 cells at their depth of 48. At 12
+# it is 32,754 cells, with the pending queue, the hand-over and the job table unchanged.
+PNR_PARAMS_cit_stmu_post = QUEUE_DEPTH 12
+
+# Eight lanes of each of the four scale groups, one adder tree part each, keep the whole
+# dequantization path of cit_fmcu_dpu (92,569 cells at 32 lanes a group).
+PNR_PARAMS_cit_fmcu_dpu = GROUP_LANES 8
+
+# cit_rfu_rowsum is 45,207 cells with its 16-key chunk tree. A 4-key tree keeps its chunk
+# pair, row half and row-sum update stages.
+PNR_PARAMS_cit_rfu_rowsum = CHUNK_KEYS 4
+
+# cit_post_scale is 59,663 cells with eight rows, most of them in its reciprocal and in the
+# max-abs registers of each row. Two rows keep the pass sequence and the scale tables.
+PNR_PARAMS_cit_post_scale = ROWS 2
+
+# The quantizer's parts at the depths that cit_kvq gives them. cit_post_out takes the queue
+# depth of the default build (10), which holds the minimal build's 6.
+PNR_PARAMS_cit_kvq_match = DATA_DEPTH 72 SCALE_DEPTH 44
+PNR_PARAMS_cit_kvq_read  = DATA_DEPTH 72
+PNR_PARAMS_cit_kvq_pack  = DEPTH 16
+PNR_PARAMS_cit_post_out  = DEPTH 10
+
+# The pending queue of cit_stmu_post on its register-file macros. cit_pair_bank keeps its
+# defaults, the shape of the score banks of cit_rfu, which cit_post shares.
+PNR_PARAMS_cit_fifo_ram = WIDTH 286 DEPTH 32 FLOP_MAX_BITS 0
+
+PNR_UNITS   = $(sort $(foreach run,$(PNR_RUNS),$(firstword $(subst @, ,$(run)))))
+PNR_SIZES   = $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARAMS_$(unit)),--size "$(unit)=$(PNR_PARAMS_$(unit))"))
+PNR_TABLE   = $(PYTHON) $(SYN_DIR)/pnr_table.py --work $(abspath $(BUILD))/syn $(PNR_SIZES)
 PNR_ONE     = $(filter command line,$(origin UNIT))
 PNR_RUN_ONE = $(or $(filter $(UNIT)@$(SYN_BUILD) $(UNIT)@$(SYN_BUILD)@%,$(PNR_RUNS)),$(UNIT)@$(SYN_BUILD))
 
