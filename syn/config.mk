@@ -86,3 +86,11 @@ CORE_UTILIZATION           = 30
 # extracted layout, onto the write data of the macro that the clock reaches last.
 export HOLD_SLACK_MARGIN   = 10
 endif
+
+# PIN-LIMITED PARTS
+# A part laid out alone can have more ports than the edge of its core holds at the
+# utilization above (cit_sas_flow has 2,946 ports on 103 um2 of cells). Once synthesis has
+# given the netlist, the utilization is lowered until the edge holds every port.
+PART_UTILIZATION := $(CORE_UTILIZATION)
+export CORE_UTILIZATION = $(shell python3 $(SYN_DIR)/pin_utilization.py --unit $(DESIGN_NAME) \
+  --results $(RESULTS_DIR) --reports $(REPORTS_DIR) --utilization $(PART_UTILIZATION))
