@@ -50,15 +50,13 @@ export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 
 # DMA FLOORPLAN
-# cit_dma has 3,003 ports (the AXI data in both directions, the landing port and four
-# core write beats) on 4,107 um2 of cells. At 40% its 405 um edge holds them at nearly
-# two tracks apart, and the detailed route ran for hours in 9 GB on the pin escapes. At
-# 20% the edge is about 570 um, the pins are kept three tracks apart, and the lower
-# density spreads the cells out towards them.
+# The detailed router keeps the routes of a quarter of its workers in memory until that
+# quarter is done, so its peak grows with the die area. At 20%, with its 3,003 pins three
+# tracks apart, cit_dma reached 12 GB in the first iteration, against 8.8 GB at 40%. At
+# 50% the core edge still holds the pins two tracks apart.
 ifeq ($(DESIGN_NAME),cit_dma)
-CORE_UTILIZATION           = 20
-PLACE_DENSITY              = 0.35
-export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+CORE_UTILIZATION           = 50
+PLACE_DENSITY              = 0.65
 endif
 
 # GLOBAL BUFFER FLOORPLAN

@@ -4,9 +4,9 @@ import re
 from pathlib import Path
 
 # The IO placer puts pins two tracks apart on M4 and M5 (48 nm pitch), and a core
-# edge is kept at most 70% full so that it can still choose where each pin goes.
+# edge is kept at most 85% full so that it can still choose where each pin goes.
 PIN_SPACING_UM = 2 * 0.048
-EDGE_FILL = 0.7
+EDGE_FILL = 0.85
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);", re.M)
 
 
