@@ -49,6 +49,16 @@ export MACRO_PLACE_HALO   = 2 2
 # The fakerams have no layout, so their GDS cells are empty.
 export GDS_ALLOW_EMPTY    = fake.*
 
+# DMA FLOORPLAN
+# The detailed router keeps the routes of a quarter of its workers in memory until that
+# quarter is done, so its peak grows with the die area. At 20%, with its 3,003 pins three
+# tracks apart, cit_dma reached 12 GB in the first iteration, against 8.8 GB at 40%. At
+# 50% the core edge still holds the pins two tracks apart.
+ifeq ($(DESIGN_NAME),cit_dma)
+CORE_UTILIZATION           = 50
+PLACE_DENSITY              = 0.65
+endif
+
 # GLOBAL BUFFER FLOORPLAN
 # The synthesized netlist is flat, and the hierarchical macro placer made no progress on it
 # in 23 minutes, so the 64 bank macros are placed by script. Pins stay off the edges
@@ -74,3 +84,11 @@ CORE_UTILIZATION           = 30
 # extracted layout, onto the write data of the macro that the clock reaches last.
 export HOLD_SLACK_MARGIN   = 10
 endif
+
+# PIN-LIMITED PARTS
+# A part laid out alone can have more ports than the edge of its core holds at the
+# utilization above (cit_sas_flow has 2,946 ports on 103 um2 of cells). Once synthesis has
+# given the netlist, the utilization is lowered until the edge holds every port.
+PART_UTILIZATION := $(CORE_UTILIZATION)
+export CORE_UTILIZATION = $(shell python3 $(SYN_DIR)/pin_utilization.py --unit $(DESIGN_NAME) \
+  --results $(RESULTS_DIR) --reports $(REPORTS_DIR) --utilization $(PART_UTILIZATION))
