@@ -361,16 +361,14 @@ before clock-tree synthesis (Constraints).
      - +36.2
    * - ``cit_stmu``
      - default
-     - not measured on this release (147,661 and 5 macros, +620.4 and
-       -1.9 ps on an earlier RTL)
-     -
-     -
+     - 147,871 and 5 macros
+     - +682.4
+     - -1.9, RAM data pins
    * - ``cit_stmu``
      - minimal
-     - not measured on this release (70,707 and 5 macros, +739.1 and
-       -1.9 ps on an earlier RTL)
-     -
-     -
+     - 70,650 and 5 macros
+     - +755.7
+     - -1.9, RAM data pins
    * - ``cit_kvq``, own logic
      - both
      - 171,877 and 71 macros
@@ -647,7 +645,7 @@ technology mapping.
      - 39,845
      -
    * - ``cit_stmu``
-     - not measured on this release (147,661 and 5 macros on an earlier RTL)
+     - 147,871 and 5 macros
      -
      -
 

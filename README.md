@@ -104,7 +104,7 @@ row is listed under Known issues.
 | mutants (deliberate test bugs) | every row killed, at most two waived | 45 rows, all killed, none waived | `make mutants` |
 | code coverage, default build | 90% of lines and branches, every cover point hit | passes (99.1% of lines and 98.2% of branches on an earlier RTL) | `make coverage` |
 | CI pass on a clean clone | passes | 1,756 s on 8 shared cores | `.ci/run` |
-| synthesis, every part of `cit_top` timed alone | no negative setup slack at 2,500 ps | met for every part measured, worst +25.4 ps (`cit_sas`), `cit_kvq` +719.5 ps with 171,877 cells and 71 macros. `cit_stmu` not measured on this release | `make synth-part UNIT=...` (Implementation, Synthesis) |
+| synthesis, every part of `cit_top` timed alone | no negative setup slack at 2,500 ps | met for every part measured, worst +25.4 ps (`cit_sas`), `cit_kvq` +719.5 ps with 171,877 cells and 71 macros, `cit_stmu` +682.4 ps (minimal build +755.7 ps) | `make synth-part UNIT=...` (Implementation, Synthesis) |
 | linked block, `cit_core` and `cit_top` in both builds | no negative setup slack at 2,500 ps | not measured on this release | `make synth UNIT=cit_top` (Implementation, Whole block) |
 | layout, unit by unit | routed, no DRC, setup and hold met at both corners | 10 of 28 runs pass on this release's RTL, 1 passes on an earlier RTL, 17 missed, unfinished or not run | `make pnr` (Implementation, Layout) |
 | gate level, one unit as netlist in `cit_top`, smoke test and reset from X | bit-exact, control outputs known | pass for `cit_dma`, `cit_cmd` and `cit_pquant`, the other units not run | `make gate UNIT=...` (Implementation, Gate level) |
@@ -130,8 +130,6 @@ row is listed under Known issues.
 - The figures that CI checks print were not recorded from this release's run,
   for time: the coverage percentages and the quantizer unit test's service
   times. Both checks passed their limits in that run.
-- `cit_stmu` is not synthesized on this release's RTL (after the hand-over
-  change of its post stage), for time.
 - The linked runs of `cit_rfu`, `cit_post`, `cit_core` and `cit_top` in both
   builds, and the minimal builds of `cit_rfu` and `cit_post`, are not run on
   this release's RTL, for time. Their last runs predate the shared pair bank
