@@ -166,7 +166,6 @@ void AxiMemory::commit(const AxiSample& in, uint64_t cycle) {
       on_protocol_error("more than 32 reads outstanding");
     }
     if (on_read_request) on_read_request(in.araddr, beats, burst.serial);
-    last_activity = cycle;
   }
 
   // READ DATA
@@ -183,7 +182,6 @@ void AxiMemory::commit(const AxiSample& in, uint64_t cycle) {
     }
     read_current_ = -1;
     out_.rvalid = false;
-    last_activity = cycle;
   }
 
   // WRITE ADDRESS
@@ -200,7 +198,6 @@ void AxiMemory::commit(const AxiSample& in, uint64_t cycle) {
       on_protocol_error("more than 16 writes outstanding");
     }
     if (on_write_request) on_write_request(burst.info);
-    last_activity = cycle;
   }
 
   // WRITE DATA (only bursts whose address was accepted in an earlier cycle)
@@ -221,7 +218,6 @@ void AxiMemory::commit(const AxiSample& in, uint64_t cycle) {
       write_responses_[burst.info.id].push_back(burst);
       write_data_.pop_front();
     }
-    last_activity = cycle;
   }
 
   // WRITE RESPONSE
@@ -233,7 +229,6 @@ void AxiMemory::commit(const AxiSample& in, uint64_t cycle) {
     write_current_ = -1;
     out_.bvalid = false;
     if (on_write_response) on_write_response(info);
-    last_activity = cycle;
   }
 }
 

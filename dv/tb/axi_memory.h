@@ -90,7 +90,6 @@ class AxiMemory {
   const AxiDrive& drive(uint64_t cycle);    // outputs for this cycle
   void commit(const AxiSample& sample, uint64_t cycle);  // handshakes at the edge
 
-  uint64_t last_activity = 0;
   unsigned outstanding_reads() const { return reads_outstanding_; }
   unsigned outstanding_writes() const { return writes_outstanding_; }
 

@@ -18,6 +18,8 @@ namespace {
 constexpr unsigned kBeatBytes = 32;
 constexpr unsigned kRecordBytes = 32;
 constexpr unsigned kMaxMessages = 40;
+constexpr uint64_t kCores = 4;
+constexpr uint64_t kTileCycles = 2048;
 
 double now_seconds() {
   using clock = std::chrono::steady_clock;
@@ -202,26 +204,97 @@ void Harness::tick() {
   last_irq_ = top.irq;
   ++cycle_;
 
-  // Watchdog
-  bool pending = false;
-  for (auto& job : jobs) pending |= !job->done;
-  if (pending && cycle_ - std::max(axi.last_activity, pending_since_) > watchdog_idle_cycles) {
-    fail("watchdog: no AXI traffic for " + std::to_string(watchdog_idle_cycles) +
-         " cycles with jobs pending");
-    throw WatchdogExpired("watchdog");
+  check_watchdogs();
+}
+
+// WATCHDOGS
+// Progress is a handshake that moves a pending job on: the first fetch of its descriptor, a read of
+// its inputs, a write of its outputs or its record. A descriptor fetched again, register accesses
+// and clock cycles are not progress, so a block that polls or refetches in a loop is still caught.
+void Harness::check_watchdogs() {
+  while (first_pending_ < jobs.size() && jobs[first_pending_]->done) ++first_pending_;
+  if (first_pending_ == jobs.size()) {
+    pending_since_ = cycle_;
+    oldest_ = nullptr;
+    return;
   }
-  if (!pending) pending_since_ = cycle_;
-  if (watchdog_job_cycles) {
-    for (auto& job : jobs) {
-      if (!job->done && cycle_ - job->submit_cycle > watchdog_job_cycles) {
-        char text[160];
-        std::snprintf(text, sizeof text, "watchdog: job 0x%x pending for more than %llu cycles",
-                      job->descriptor.job_id(), static_cast<unsigned long long>(watchdog_job_cycles));
-        fail(text);
-        throw WatchdogExpired("job watchdog");
+
+  const uint64_t idle = cycle_ - std::max(progress_cycle_, pending_since_);
+  peak_idle_ = std::max(peak_idle_, idle);
+  if (idle > watchdog_idle_cycles) {
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "idle watchdog: no progress for %llu cycles with jobs pending, the last at cycle %llu",
+                  static_cast<unsigned long long>(watchdog_idle_cycles),
+                  static_cast<unsigned long long>(std::max(progress_cycle_, pending_since_)));
+    fail(text);
+    throw WatchdogExpired("idle watchdog");
+  }
+
+  // The clock of a job starts when every job ahead of it is done
+  const Job* oldest = jobs[first_pending_].get();
+  if (oldest != oldest_) {
+    oldest_ = oldest;
+    oldest_since_ = cycle_;
+  }
+  const uint64_t budget = watchdog_job_cycles ? watchdog_job_cycles : oldest->budget_cycles;
+  const uint64_t used = cycle_ - oldest_since_;
+  const double share = static_cast<double>(used) / static_cast<double>(budget);
+  if (share > peak_job_share_) {
+    peak_job_share_ = share;
+    peak_job_cycles_ = used;
+    peak_job_budget_ = budget;
+  }
+  if (used > budget) {
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "job watchdog: job 0x%x (ring index %u) not done %llu cycles after the jobs ahead of it",
+                  oldest->descriptor.job_id(), oldest->ring_index, static_cast<unsigned long long>(budget));
+    fail(text);
+    throw WatchdogExpired("job watchdog");
+  }
+}
+
+// Bound of a job from its shape and the memory settings at submission. Its expected cycles add the
+// compute of its busiest core to its bytes at the memory's rate and a few round trips per query
+// tile, so they are above the measured cycles of every job. A core takes 2,048 cycles for a KV
+// tile against a query block of 128 tokens at d = 128, or of two heads at d = 64. A windowed
+// query tile of 64 tokens is counted as a whole block.
+uint64_t Harness::job_budget(const Job& job) const {
+  if (watchdog_job_cycles) return watchdog_job_cycles;
+  const Descriptor& d = job.descriptor;
+  uint64_t expected = 0;
+  if (job.expected.status != kStatusInvalid) {
+    const uint64_t heads = d.heads();
+    const uint64_t head_pairs = d.head_dim() == 128 ? heads : (heads + 1) / 2;
+    const uint64_t row_bytes = 2 * uint64_t(d.head_dim());
+    uint64_t query_blocks = (d.query_tokens() + 127) / 128;
+    uint64_t key_tiles = (d.key_tokens() + 63) / 64;
+    if (d.windowed()) {
+      const WindowShape shape = d.window_shape();
+      query_blocks = 1;
+      key_tiles = 1;
+      for (unsigned axis = 0; axis < 3; ++axis) {
+        const uint64_t tiles = (shape.grid[axis] + (1u << shape.tile_log2[axis]) - 1) >> shape.tile_log2[axis];
+        query_blocks *= tiles;
+        key_tiles *= std::min<uint64_t>(tiles, shape.window[axis]);
       }
     }
+    const uint64_t rounds = (head_pairs * query_blocks + kCores - 1) / kCores;
+    const uint64_t compute = rounds * key_tiles * kTileCycles;
+    const uint64_t read_bytes = heads * d.query_tokens() * row_bytes + rounds * key_tiles * 2 * 64 * 2 * 128;
+    const uint64_t write_bytes = heads * d.query_tokens() * row_bytes;
+    auto rate = [](unsigned bytes_per_cycle, unsigned stall_percent) {
+      const uint64_t bytes = std::min(bytes_per_cycle, kBeatBytes) * (100 - std::min(stall_percent, 90u)) / 100;
+      return std::max<uint64_t>(bytes, 1);
+    };
+    const MemoryConfig& settings = axi.config;
+    const unsigned stall = std::max(settings.ready_stall_percent, settings.valid_stall_percent);
+    const uint64_t trip = settings.read_latency + settings.write_latency + 2 * settings.latency_jitter;
+    expected = compute + read_bytes / rate(settings.read_bytes_per_cycle, stall) +
+               write_bytes / rate(settings.write_bytes_per_cycle, stall) + 4 * (rounds + 1) * trip;
   }
+  return watchdog_job_floor + watchdog_job_factor * expected;
 }
 
 void Harness::run(uint64_t cycles) {
@@ -387,6 +460,7 @@ Job& Harness::submit(const Descriptor& descriptor, bool ring_doorbell) {
   }
   job->expected = run_job(memory, descriptor, model_options);
   job->rows_written.assign(job->expected.rows.size(), 0);
+  job->budget_cycles = job_budget(*job);
   ring_tail_ = (ring_tail_ + 1) & ((1u << ring_log2_) - 1);
   jobs.push_back(std::move(job));
   rebuild_ranges();
@@ -482,6 +556,7 @@ void Harness::on_read_done(uint64_t serial) {
   if (read == input_reads_.end()) return;
   if (read->second->pending_reads) --read->second->pending_reads;
   input_reads_.erase(read);
+  progress();
 }
 
 void Harness::on_read_request(uint64_t address, unsigned beats, uint64_t serial) {
@@ -492,6 +567,7 @@ void Harness::on_read_request(uint64_t address, unsigned beats, uint64_t serial)
     for (auto& job : jobs) {
       if (!job->done && job->ring_index == index && job->descriptor_read_cycle == UINT64_MAX) {
         job->descriptor_read_cycle = cycle_;
+        progress();
         break;
       }
     }
@@ -517,6 +593,7 @@ void Harness::on_read_request(uint64_t address, unsigned beats, uint64_t serial)
   if (found->first_data_read_cycle == UINT64_MAX) found->first_data_read_cycle = cycle_;
   ++found->pending_reads;
   input_reads_[serial] = found;
+  progress();
 }
 
 void Harness::on_write_request(const WriteBurstInfo& info) {
@@ -540,6 +617,7 @@ void Harness::on_write_request(const WriteBurstInfo& info) {
     job->record_seen = true;
     job->record_request_cycle = cycle_;
     record_writes_[info.serial] = job;
+    progress();
 
     // Every output write and input read of the job must have its response before the record
     if (job->pending_writes) {
@@ -565,10 +643,12 @@ void Harness::on_write_request(const WriteBurstInfo& info) {
   if (job->record_seen) fail("output write after the job's record");
   ++job->pending_writes;
   output_writes_[info.serial] = job;
+  progress();
 }
 
 void Harness::on_write_beat(const WriteBurstInfo& info, unsigned beat, const uint8_t* data) {
   const uint64_t address = info.address + uint64_t(kBeatBytes) * beat;
+  progress();
   auto record = record_writes_.find(info.serial);
   if (record != record_writes_.end()) {
     check_record(*record->second, data);
@@ -617,6 +697,7 @@ void Harness::on_write_beat(const WriteBurstInfo& info, unsigned beat, const uin
 }
 
 void Harness::on_write_response(const WriteBurstInfo& info) {
+  progress();
   auto record = record_writes_.find(info.serial);
   if (record != record_writes_.end()) {
     Job& job = *record->second;
@@ -897,6 +978,11 @@ int Harness::finish() {
                 static_cast<unsigned long long>(stream_monitor.checked_jobs),
                 static_cast<unsigned long long>(stream_monitor.checked_queries));
   }
+  std::printf("[%s] watchdogs: longest stretch without progress %llu of %llu cycles, "
+              "oldest job pending %llu of its %llu cycles (%.0f%%)\n",
+              name_.c_str(), static_cast<unsigned long long>(peak_idle_),
+              static_cast<unsigned long long>(watchdog_idle_cycles), static_cast<unsigned long long>(peak_job_cycles_),
+              static_cast<unsigned long long>(peak_job_budget_), 100 * peak_job_share_);
   report_rate();
   if (failures_) {
     std::printf("[%s] FAILED with %d failures\n", name_.c_str(), failures_);

@@ -83,6 +83,7 @@ struct Job {
   unsigned pending_reads = 0;            // input bursts without their last beat
   unsigned last_tile_posts = 0;          // query halves posted their last KV tile
   uint64_t output_hash_at_record = 0;    // output tensor when the record had its response
+  uint64_t budget_cycles = 0;            // job watchdog bound while it is the oldest pending job
 };
 
 class WatchdogExpired : public std::runtime_error {
@@ -161,8 +162,15 @@ class Harness {
   std::vector<std::unique_ptr<Job>> jobs;
   unsigned axil_stall_percent = 20;
   uint64_t reg_write_cycle = 0;  // edge that took the last of a write's address and data
-  uint64_t watchdog_idle_cycles = 200000;
-  uint64_t watchdog_job_cycles = 0;  // a job pending longer than this fails; 0 is off
+  // WATCHDOGS
+  // The idle watchdog fails a test whose pending jobs make no progress on the manager port for
+  // watchdog_idle_cycles. The job watchdog fails the oldest pending job once it has been oldest for
+  // more than its budget, which submit() sizes from the job's shape, or for watchdog_job_cycles if a
+  // test sets it.
+  uint64_t watchdog_idle_cycles = 200'000;
+  uint64_t watchdog_job_cycles = 0;
+  uint64_t watchdog_job_floor = 50'000;
+  unsigned watchdog_job_factor = 4;
   uint64_t irq_rise_count = 0;
   bool strict_initial_reset = false;  // count checker failures before the first edge
 
@@ -174,6 +182,9 @@ class Harness {
 
  private:
   void sample_and_commit();
+  void check_watchdogs();
+  void progress() { progress_cycle_ = cycle_; }
+  uint64_t job_budget(const Job& job) const;
   void write_register(uint32_t offset, uint32_t data, uint32_t strobe, unsigned aw_delay, unsigned w_delay);
   void on_write_request(const WriteBurstInfo& info);
   void on_write_beat(const WriteBurstInfo& info, unsigned beat, const uint8_t* data);
@@ -233,7 +244,17 @@ class Harness {
   std::map<uint64_t, Job*> output_writes_;  // write serial -> job
   std::map<uint64_t, Job*> input_reads_;    // read serial -> job
   bool last_irq_ = false;
+
+  // Watchdog state, and the largest use of each bound for the report at the end
+  uint64_t progress_cycle_ = 0;
   uint64_t pending_since_ = 0;
+  size_t first_pending_ = 0;  // jobs ahead of it are done
+  const Job* oldest_ = nullptr;
+  uint64_t oldest_since_ = 0;
+  uint64_t peak_idle_ = 0;
+  uint64_t peak_job_cycles_ = 0;
+  uint64_t peak_job_budget_ = 0;
+  double peak_job_share_ = 0;
 };
 
 }  // namespace cit
