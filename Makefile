@@ -54,19 +54,20 @@ clean:
 
 # MUTANTS
 # The table of deliberate test bugs is dv/mutants.tsv, and each run writes its verdicts to
-# dv/mutant_results.tsv. Every row runs in CI. The top-level rows reuse the object folder of the
-# test build with coverage and recompile only the files that a fault changes. MUTANT_UNITS limits a
-# run to some units, which then builds its own unmutated model with MUTANT_JOBS compile jobs if it
-# has top-level rows. MUTANT_PARALLEL rows run at a time.
+# dv/mutant_results.tsv, with the cycles of each top-level row at its verdict. The top-level rows
+# share one unmutated model without coverage, which the script builds with MUTANT_JOBS compile jobs
+# beside the first unit-test rows, and each recompiles only the files that its fault changes.
+# MUTANT_UNITS limits a run to some units. MUTANT_PARALLEL rows run at a time. MUTANT_TIMEOUT is
+# each row's wall-clock limit, build included, and a row that reaches it is not killed: the cycle
+# watchdogs of the testbench must end every top-level test long before it.
 MUTANT_UNITS ?=
 MUTANT_PARALLEL ?= 5
-MUTANT_JOBS ?= 2
-MUTANT_BASE := $(if $(MUTANT_UNITS),,$(TOP_SIM))
+MUTANT_JOBS ?= 3
+MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants mutants-all
-mutants: $(MUTANT_BASE) $(GENERATOR_CASE)
+mutants: $(GENERATOR_CASE)
 	CIT_GENERATOR_CASE=$(GENERATOR_CASE) $(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --record \
-	  $(if $(MUTANT_BASE),--base-obj $(dir $(MUTANT_BASE))) \
-	  --work $(BUILD)/mutants --parallel $(MUTANT_PARALLEL) --jobs $(MUTANT_JOBS) --timeout 900
+	  --work $(BUILD)/mutants --parallel $(MUTANT_PARALLEL) --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 mutants-all: mutants

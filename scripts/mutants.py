@@ -5,7 +5,8 @@ draw:   picks lines once with shuf (half in control logic) and adds rows to the 
         --unit and --files, a later draw adds rows on the named files of one unit.
 choose: finds the quickest top-level CI test that kills each top-level row without a test.
 run:    applies each row to a copy of the repository and runs the row's catching test; the
-        top-level rows can reuse the object folder of the test build (--base-obj).
+        top-level rows recompile only what their fault changes in a model built once without
+        coverage.
 """
 import argparse
 import concurrent.futures
@@ -14,13 +15,15 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 RESULTS = os.path.join(ROOT, "dv", "mutant_results.tsv")
 RESULTS_HEADER = ("# Written by scripts/mutants.py run --record: the verdict of each row of dv/mutants.tsv.\n"
-                  "# id\tunit\tcatching test\tverdict\tseconds\n")
+                  "# Cycles are those of the top-level test at its verdict, - for a unit test.\n"
+                  "# id\tunit\tcatching test\tverdict\tseconds\tcycles\n")
 HEADER = ("# Deliberate test bugs: each row is a one-line fault planted in a copy of the RTL,\n"
           "# never in the product, to show that its catching test fails.\n"
           "# id\tunit\tfile\tline\told text\tnew text\tcatching test\n")
@@ -175,11 +178,11 @@ def draw(args):
             next_id += 1
 
 
-def run_unit(row, copy, timeout):
+def run_unit(row, copy, deadline):
     mutant_id, unit, path, number, old, new, test = row[:7]
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
     if not plant(copy, path, number, old, new):
-        return "line gone"
+        return "line gone", None
     # The build check elaborates the mutated module alone, after the packages, and finds its
     # submodules in rtl/ by name (one module per file).
     module = os.path.splitext(os.path.basename(path))[0]
@@ -189,22 +192,26 @@ def run_unit(row, copy, timeout):
                            "-y", "rtl", "--top-module", module] + packages + [path], cwd=copy,
                           capture_output=True)
     if lint.returncode != 0:
-        return "does not build"
+        return "does not build", None
     try:
         with open(os.path.join(copy, "mutant.log"), "w") as log:
             status = subprocess.run(["make"] + test.split() + [f"BUILD={copy}/build"], cwd=copy, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
+                                    stderr=subprocess.STDOUT, timeout=remaining(deadline)).returncode
     except subprocess.TimeoutExpired:
-        return "TIMED OUT"
-    return "killed" if status != 0 else "SURVIVED"
+        return "TIMED OUT", None
+    return ("killed" if status != 0 else "SURVIVED"), None
+
+
+def remaining(deadline):
+    return max(deadline - time.monotonic(), 1)
 
 
 # TOP-LEVEL MODEL
 # Every top-level mutant is verilated on its own. Its C++ is then synced into a copy of the
 # unmutated model's object folder, keeping the time stamps of files whose text is unchanged,
 # so make compiles only the split files that the fault touches. The RTL paths are relative,
-# so unchanged files compare equal. The model is the test build of dv/tb/top.mk, with
-# coverage and its options, so make mutants reuses that build's object folder (--base-obj).
+# so unchanged files compare equal. The model has the options of the test build in
+# dv/tb/top.mk without coverage, which a row does not need and which slows the simulation.
 def make_variable(name):
     out = subprocess.run(["make", "-s", "-f", "dv/tb/top.mk", "--eval", f"print-var: ; @echo $({name})",
                           "print-var"], cwd=ROOT, capture_output=True, text=True, check=True)
@@ -215,14 +222,14 @@ def verilate(rtl_root, mdir):
     cflags = " ".join(["-std=c++17", f"-I{ROOT}/dv/model", f"-I{ROOT}/dv/tb"] + make_variable("TOP_DEFINES"))
     command = (["verilator"] + make_variable("TOP_VERILATOR_FLAGS") +
                ["-CFLAGS", cflags, "--top-module", "cit_top"] + make_variable("TOP_FLISTS") +
-               ["-Mdir", mdir] + make_variable("TOP_CXX") + make_variable("TOP_COVERAGE_FLAGS"))
+               ["-Mdir", mdir] + make_variable("TOP_CXX"))
     return subprocess.run(command, cwd=rtl_root, capture_output=True, text=True)
 
 
-def compile_model(mdir, jobs, log, fast="-O1"):
+def compile_model(mdir, jobs, log, fast="-O1", timeout=None):
     return subprocess.run(["make", "-C", mdir, "-f", "Vcit_top.mk", f"-j{jobs}", f"OPT_FAST={fast}",
                            "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"], stdout=log,
-                          stderr=subprocess.STDOUT).returncode
+                          stderr=subprocess.STDOUT, timeout=timeout).returncode
 
 
 # The top makefile holds only the options and the testbench's C++ files, never anything of the RTL.
@@ -267,23 +274,24 @@ def build_base(work, jobs, base_obj=""):
     return os.path.join(base, "obj")
 
 
-def run_top(row, copy, base_obj, timeout):
+def run_top(row, copy, base_obj, deadline):
     mutant_id, unit, path, number, old, new, test = row[:7]
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "rtl"))
     if not plant(copy, path, number, old, new):
-        return "line gone"
+        return "line gone", None
+    start = time.monotonic()
     obj = os.path.join(copy, "obj")
     shutil.copytree(base_obj, obj, symlinks=True)
     with open(os.path.join(copy, "build.log"), "w") as log:
         result = verilate(copy, "gen")
         log.write(result.stdout + result.stderr)
         if result.returncode != 0:
-            return "does not build"
+            return "does not build", None
         changed, header_changed = sync_changed(os.path.join(copy, "gen"), obj)
         # A fault that changes the model's header recompiles every split file. The evaluation code
-        # is then compiled at -O0, in about a third of the processor time of -O1, because the rows
-        # of this kind (M02, M33, M34) fail smoke at its first jobs, where the slower model costs
-        # little. A row of this kind that hangs would need far longer to reach the watchdog.
+        # is then compiled at -O0, in about a third of the processor time of -O1. The rows of this
+        # kind (M02, M33, M34) fail smoke at its first jobs, and a hang is caught by the cycle
+        # watchdogs, so the slower model costs little.
         fast = "-O0" if header_changed else "-O1"
         if header_changed:
             # gcc refuses a precompiled header made at another optimization level, so it is remade
@@ -292,36 +300,55 @@ def run_top(row, copy, base_obj, timeout):
                 os.remove(pch)
         log.write(f"{changed} C++ files changed, evaluation code at {fast}\n")
         log.flush()
-        if compile_model(obj, 2, log, fast) != 0:
-            return "does not build"
+        # Such a row compiles every split file, so it gets more jobs to end near the others
+        try:
+            if compile_model(obj, 4 if header_changed else 2, log, fast, remaining(deadline)) != 0:
+                return "does not build", None
+        except subprocess.TimeoutExpired:
+            return "TIMED OUT", None
+        log.write(f"model built after {round(time.monotonic() - start)} s\n")
     shutil.rmtree(os.path.join(copy, "gen"))
-    verdict = run_top_test(os.path.join(obj, "Vcit_top"), test.split(":", 1)[1], copy, timeout)
+    verdict = run_top_test(os.path.join(obj, "Vcit_top"), test.split(":", 1)[1], copy, deadline)
     shutil.rmtree(obj)
     return verdict
 
 
-def run_top_test(sim, name, folder, timeout):
+# The harness names the cycle of every failure and prints the cycles simulated at its end. A verdict
+# needs one of them: a test that ends without either has not been judged.
+FAIL_LINE = re.compile(r"\] FAIL at cycle (\d+): (.*)")
+CYCLES_LINE = re.compile(r"\] (\d+) cycles in ")
+
+
+def run_top_test(sim, name, folder, deadline):
     environment = dict(os.environ)
     environment.setdefault("CIT_GENERATOR_CASE", os.path.join(folder, "generator_case.bin"))
     log_path = os.path.join(folder, f"{name}.log")
-    start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen([sim, f"+test={name}", "+seed=1", "+verilator+rand+reset+2"],
                                    cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=environment)
         # The harness never clears a failure, so the first one decides the verdict, and the
-        # test is stopped there instead of running on to its watchdog.
+        # test is stopped there instead of running on.
         while process.poll() is None:
-            time.sleep(2)
+            time.sleep(1)
             with open(log_path, errors="replace") as text:
-                if "] FAIL at cycle" in text.read():
-                    process.kill()
-                    process.wait()
-                    return "killed"
-            if time.monotonic() - start > timeout:
+                failure = FAIL_LINE.search(text.read())
+            if failure:
                 process.kill()
                 process.wait()
-                return "TIMED OUT"  # a wall-clock time-out is not a kill
-    return "killed" if process.returncode != 0 else "SURVIVED"
+                return "killed", int(failure.group(1))
+            if time.monotonic() > deadline:
+                process.kill()
+                process.wait()
+                return "TIMED OUT", None  # a wall-clock time-out is not a kill
+    with open(log_path, errors="replace") as text:
+        output = text.read()
+    failure = FAIL_LINE.search(output)
+    cycles = CYCLES_LINE.search(output)
+    if failure:
+        return "killed", int(failure.group(1))
+    if not cycles:
+        return f"NO CYCLE COUNT (exit {process.returncode})", None
+    return ("killed" if process.returncode != 0 else "SURVIVED"), int(cycles.group(1))
 
 
 def plant(copy, path, number, old, new):
@@ -346,13 +373,16 @@ def run_one(row, work, base_obj, timeout):
     copy = os.path.join(work, mutant_id)
     shutil.rmtree(copy, ignore_errors=True)
     start = time.monotonic()
+    deadline = start + timeout
     if test.startswith("top:"):
-        verdict = run_top(row, copy, base_obj, timeout)
+        verdict, cycles = run_top(row, copy, base_obj, deadline)
     else:
-        verdict = run_unit(row, copy, timeout)
+        verdict, cycles = run_unit(row, copy, deadline)
     seconds = round(time.monotonic() - start)
-    print(f"{mutant_id} {unit} {test}: {verdict} ({seconds} s)", flush=True)
-    return mutant_id, unit, test, verdict, seconds
+    cycles_text = "-" if cycles is None else str(cycles)
+    at = "" if cycles is None else f" at cycle {cycles}"
+    print(f"{mutant_id} {unit} {test}: {verdict}{at} ({seconds} s)", flush=True)
+    return mutant_id, unit, test, verdict, seconds, cycles_text
 
 
 def write_results(results):
@@ -362,13 +392,39 @@ def write_results(results):
             for line in handle:
                 if not line.startswith("#") and line.strip():
                     fields = line.rstrip("\n").split("\t")
-                    known[fields[0]] = fields
-    for mutant_id, unit, test, verdict, seconds in results:
-        known[mutant_id] = [mutant_id, unit, test, verdict, str(seconds)]
+                    known[fields[0]] = (fields + ["-"])[:6]
+    for mutant_id, unit, test, verdict, seconds, cycles in results:
+        known[mutant_id] = [mutant_id, unit, test, verdict, str(seconds), cycles]
     with open(RESULTS, "w") as handle:
         handle.write(RESULTS_HEADER)
         for key in sorted(known):
             handle.write("\t".join(known[key]) + "\n")
+
+
+# Rows start longest first by their last recorded time, so that no long row starts near the end. A
+# row without a recorded time for its test starts first. A top-level row waits for the unmutated
+# model, which is built beside the first unit-test rows, and a free worker takes the longest row
+# that can start.
+class Queue:
+    def __init__(self, rows):
+        self.rows = list(rows)
+        self.base_ready = False
+        self.condition = threading.Condition()
+
+    def take(self):
+        with self.condition:
+            while True:
+                for index, row in enumerate(self.rows):
+                    if self.base_ready or not row[6].startswith("top:"):
+                        return self.rows.pop(index)
+                if not self.rows:
+                    return None
+                self.condition.wait()
+
+    def open_base(self):
+        with self.condition:
+            self.base_ready = True
+            self.condition.notify_all()
 
 
 def run(args):
@@ -384,32 +440,64 @@ def run(args):
         sys.exit(f"{len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
-    base_obj = None
-    if any(row[6].startswith("top:") for row in selected):
-        base_obj = build_base(work, args.jobs, args.base_obj)
-    # Rows start longest first by their last recorded time, so that no long row starts near the end.
-    # A row without a recorded time for its test starts first.
     recorded = {}
     if os.path.exists(RESULTS):
         with open(RESULTS) as handle:
             for line in handle:
                 fields = line.rstrip("\n").split("\t")
-                if not line.startswith("#") and len(fields) == 5 and fields[4].isdigit():
+                if not line.startswith("#") and len(fields) >= 5 and fields[4].isdigit():
                     recorded[fields[0]] = (fields[2], int(fields[4]))
+
     def expected_seconds(row):
         test, seconds = recorded.get(row[0], ("", 0))
         return seconds if test == row[6] else float("inf")
-    to_run = sorted((row for row in selected if row[6] != WAIVED), key=expected_seconds, reverse=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = list(pool.map(lambda row: run_one(row, work, base_obj, args.timeout), to_run))
-    results += [(row[0], row[1], WAIVED, WAIVED, 0) for row in selected if row[6] == WAIVED]
+
+    queue = Queue(sorted((row for row in selected if row[6] != WAIVED), key=expected_seconds, reverse=True))
+    base = {"obj": None}
+    results = []
+    lock = threading.Lock()
+
+    def prepare_base():
+        try:
+            if any(row[6].startswith("top:") for row in selected):
+                start = time.monotonic()
+                base["obj"] = build_base(work, args.jobs, args.base_obj)
+                print(f"unmutated model ready ({round(time.monotonic() - start)} s)", flush=True)
+        except SystemExit as error:
+            print(error, flush=True)
+        finally:
+            queue.open_base()
+
+    def worker():
+        while True:
+            row = queue.take()
+            if row is None:
+                return
+            if row[6].startswith("top:") and base["obj"] is None:
+                result = (row[0], row[1], row[6], "NO BASE MODEL", 0, "-")
+            else:
+                result = run_one(row, work, base["obj"], args.timeout)
+            with lock:
+                results.append(result)
+
+    threads = [threading.Thread(target=prepare_base)]
+    threads += [threading.Thread(target=worker) for _ in range(args.parallel)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    results.sort()
+    results += [(row[0], row[1], WAIVED, WAIVED, 0, "-") for row in selected if row[6] == WAIVED]
     if args.record:
         write_results(results)
     survivors = [r for r in results if r[3] not in ("killed", WAIVED)]
     print(f"{len(results)} rows, {len(results) - len(survivors)} killed or waived, "
           f"{len(survivors)} not killed")
-    for mutant_id, unit, test, verdict, seconds in results:
-        print(f"  {mutant_id} {unit} {test} {verdict}")
+    for mutant_id, unit, test, verdict, seconds, cycles in results:
+        print(f"  {mutant_id} {unit} {test} {verdict} {seconds} s {cycles} cycles")
+    slowest = sorted(results, key=lambda result: result[4], reverse=True)[:5]
+    print("slowest rows: " + ", ".join(f"{r[0]} {r[4]} s" for r in slowest) +
+          f" (wall-clock limit {args.timeout} s)")
     sys.exit(1 if survivors else 0)
 
 
@@ -431,10 +519,10 @@ def choose(args):
         timing = {}
         for name in make_variable("TOP_CI_TESTS"):
             start = time.monotonic()
-            verdict = run_top_test(os.path.join(base_obj, "Vcit_top"), name, os.path.dirname(base_obj),
-                                   args.timeout)
+            verdict, cycles = run_top_test(os.path.join(base_obj, "Vcit_top"), name, os.path.dirname(base_obj),
+                                           start + args.timeout)
             timing[name] = time.monotonic() - start
-            print(f"base {name}: {verdict} ({timing[name]:.0f} s)", flush=True)
+            print(f"base {name}: {verdict} ({timing[name]:.0f} s, {cycles} cycles)", flush=True)
         order = sorted(timing, key=timing.get)
     pending = [row for row in rows if row[6] == TOP_TEST and (not args.ids or row[0] in args.ids.split(","))]
 
@@ -443,18 +531,19 @@ def choose(args):
         start = time.monotonic()
         for name in order:
             shutil.rmtree(copy, ignore_errors=True)
-            verdict = run_top(row[:6] + [f"top:{name}"], copy, base_obj, args.timeout)
-            print(f"{row[0]} {name}: {verdict}", flush=True)
+            verdict, cycles = run_top(row[:6] + [f"top:{name}"], copy, base_obj, time.monotonic() + args.timeout)
+            print(f"{row[0]} {name}: {verdict} ({cycles} cycles)", flush=True)
             if verdict in ("killed", "line gone", "does not build"):
-                return row[0], name, verdict, round(time.monotonic() - start)
-        return row[0], None, "SURVIVED", round(time.monotonic() - start)
+                return row[0], name, verdict, round(time.monotonic() - start), cycles
+        return row[0], None, "SURVIVED", round(time.monotonic() - start), None
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         picks = list(pool.map(pick, pending))
-    chosen = {mutant_id: name for mutant_id, name, verdict, seconds in picks if verdict == "killed"}
+    chosen = {mutant_id: name for mutant_id, name, verdict, seconds, cycles in picks if verdict == "killed"}
     units = {row[0]: row[1] for row in rows}
-    write_results([(mutant_id, units[mutant_id], f"top:{name}" if name else TOP_TEST, verdict, seconds)
-                   for mutant_id, name, verdict, seconds in picks])
+    write_results([(mutant_id, units[mutant_id], f"top:{name}" if name else TOP_TEST, verdict, seconds,
+                    "-" if cycles is None else str(cycles))
+                   for mutant_id, name, verdict, seconds, cycles in picks])
     with open(TABLE) as handle:
         lines = handle.read().split("\n")
     for index, line in enumerate(lines):
@@ -464,7 +553,7 @@ def choose(args):
             lines[index] = "\t".join(fields)
     with open(TABLE, "w") as handle:
         handle.write("\n".join(lines))
-    for mutant_id, name, verdict, seconds in picks:
+    for mutant_id, name, verdict, seconds, cycles in picks:
         print(f"  {mutant_id} {name or '-'} {verdict}")
 
 

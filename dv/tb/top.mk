@@ -57,9 +57,9 @@ TOP_TESTS += test-top test-top-minimal
 # empty). The minimal build has its own TOP_MINIMAL_BUILD_JOBS, so that CI can give it cores of its
 # own beside the build with coverage. gcc takes far longer on the block's evaluation code at -O2 than
 # at -O1, so only the long measurement runs use -O2. The constructors run once and are compiled at -O0.
-# Every split file is compiled on its own (no output groups), so the mutant script can reuse the test
-# build and recompile only the files that a fault changes. It reads TOP_VERILATOR_FLAGS and
-# TOP_COVERAGE_FLAGS from here.
+# Every split file is compiled on its own (no output groups), so the mutant script recompiles only the
+# files that a fault changes in its own build of these options without coverage. It reads
+# TOP_VERILATOR_FLAGS, TOP_DEFINES, TOP_FLISTS and TOP_CXX from here.
 TOP_BUILD_JOBS ?= 4
 TOP_MINIMAL_BUILD_JOBS ?= $(TOP_BUILD_JOBS)
 TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique -Wno-fatal -O2 \
