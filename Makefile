@@ -65,9 +65,13 @@ MUTANT_PARALLEL ?= 5
 MUTANT_JOBS ?= 3
 MUTANT_TIMEOUT ?= 900
 
+# Only the generator test reads the generator case, and building it takes minutes, so the mutants
+# wait for it only if a row runs that test.
+MUTANT_CASE := $(if $(shell grep -s top:generator dv/mutants.tsv),$(GENERATOR_CASE))
+
 .PHONY: mutants mutants-all
-mutants: $(GENERATOR_CASE)
-	CIT_GENERATOR_CASE=$(GENERATOR_CASE) $(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --record \
+mutants: $(MUTANT_CASE)
+	$(if $(MUTANT_CASE),CIT_GENERATOR_CASE=$(MUTANT_CASE)) $(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --record \
 	  --work $(BUILD)/mutants --parallel $(MUTANT_PARALLEL) --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 mutants-all: mutants
