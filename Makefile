@@ -58,8 +58,9 @@ clean:
 # share one unmutated model without coverage, which the script builds with MUTANT_JOBS compile jobs
 # beside the first unit-test rows, and each recompiles only the files that its fault changes.
 # MUTANT_UNITS limits a run to some units. MUTANT_PARALLEL rows run at a time. MUTANT_TIMEOUT is
-# each row's wall-clock limit, build included, and a row that reaches it is not killed: the cycle
-# watchdogs of the testbench must end every top-level test long before it.
+# the wall-clock limit of a row's test (of its whole make for a unit-test row), and a row that
+# reaches it is not killed: the cycle watchdogs of the testbench must end every top-level test
+# long before it.
 MUTANT_UNITS ?=
 MUTANT_PARALLEL ?= 5
 MUTANT_JOBS ?= 3

@@ -178,7 +178,7 @@ def draw(args):
             next_id += 1
 
 
-def run_unit(row, copy, deadline):
+def run_unit(row, copy, timeout):
     mutant_id, unit, path, number, old, new, test = row[:7]
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
     if not plant(copy, path, number, old, new):
@@ -196,14 +196,10 @@ def run_unit(row, copy, deadline):
     try:
         with open(os.path.join(copy, "mutant.log"), "w") as log:
             status = subprocess.run(["make"] + test.split() + [f"BUILD={copy}/build"], cwd=copy, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=remaining(deadline)).returncode
+                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return "TIMED OUT", None
     return ("killed" if status != 0 else "SURVIVED"), None
-
-
-def remaining(deadline):
-    return max(deadline - time.monotonic(), 1)
 
 
 # TOP-LEVEL MODEL
@@ -226,10 +222,10 @@ def verilate(rtl_root, mdir):
     return subprocess.run(command, cwd=rtl_root, capture_output=True, text=True)
 
 
-def compile_model(mdir, jobs, log, fast="-O1", timeout=None):
+def compile_model(mdir, jobs, log, fast="-O1"):
     return subprocess.run(["make", "-C", mdir, "-f", "Vcit_top.mk", f"-j{jobs}", f"OPT_FAST={fast}",
                            "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"], stdout=log,
-                          stderr=subprocess.STDOUT, timeout=timeout).returncode
+                          stderr=subprocess.STDOUT).returncode
 
 
 # The top makefile holds only the options and the testbench's C++ files, never anything of the RTL.
@@ -274,7 +270,9 @@ def build_base(work, jobs, base_obj=""):
     return os.path.join(base, "obj")
 
 
-def run_top(row, copy, base_obj, deadline):
+# The wall-clock limit of a top-level row applies to its test, as for the test of a unit row, so a
+# build slowed by the machine's load is not a verdict.
+def run_top(row, copy, base_obj, timeout):
     mutant_id, unit, path, number, old, new, test = row[:7]
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "rtl"))
     if not plant(copy, path, number, old, new):
@@ -301,16 +299,14 @@ def run_top(row, copy, base_obj, deadline):
         log.write(f"{changed} C++ files changed, evaluation code at {fast}\n")
         log.flush()
         # Such a row compiles every split file, so it gets more jobs to end near the others
-        try:
-            if compile_model(obj, 4 if header_changed else 2, log, fast, remaining(deadline)) != 0:
-                return "does not build", None
-        except subprocess.TimeoutExpired:
-            return "TIMED OUT", None
+        if compile_model(obj, 4 if header_changed else 2, log, fast) != 0:
+            return "does not build", None
         log.write(f"model built after {round(time.monotonic() - start)} s\n")
     shutil.rmtree(os.path.join(copy, "gen"))
-    verdict = run_top_test(os.path.join(obj, "Vcit_top"), test.split(":", 1)[1], copy, deadline)
+    start = time.monotonic()
+    verdict, cycles = run_top_test(os.path.join(obj, "Vcit_top"), test.split(":", 1)[1], copy, start + timeout)
     shutil.rmtree(obj)
-    return verdict
+    return verdict, cycles, round(time.monotonic() - start)
 
 
 # The harness names the cycle of every failure and prints the cycles simulated at its end. A verdict
@@ -373,15 +369,16 @@ def run_one(row, work, base_obj, timeout):
     copy = os.path.join(work, mutant_id)
     shutil.rmtree(copy, ignore_errors=True)
     start = time.monotonic()
-    deadline = start + timeout
+    test_seconds = None
     if test.startswith("top:"):
-        verdict, cycles = run_top(row, copy, base_obj, deadline)
+        verdict, cycles, *test_seconds = run_top(row, copy, base_obj, timeout)
     else:
-        verdict, cycles = run_unit(row, copy, deadline)
+        verdict, cycles = run_unit(row, copy, timeout)
     seconds = round(time.monotonic() - start)
     cycles_text = "-" if cycles is None else str(cycles)
     at = "" if cycles is None else f" at cycle {cycles}"
-    print(f"{mutant_id} {unit} {test}: {verdict}{at} ({seconds} s)", flush=True)
+    test_time = f", test {test_seconds[0]} s" if test_seconds else ""
+    print(f"{mutant_id} {unit} {test}: {verdict}{at} ({seconds} s{test_time})", flush=True)
     return mutant_id, unit, test, verdict, seconds, cycles_text
 
 
@@ -531,7 +528,7 @@ def choose(args):
         start = time.monotonic()
         for name in order:
             shutil.rmtree(copy, ignore_errors=True)
-            verdict, cycles = run_top(row[:6] + [f"top:{name}"], copy, base_obj, time.monotonic() + args.timeout)
+            verdict, cycles, *_ = run_top(row[:6] + [f"top:{name}"], copy, base_obj, args.timeout)
             print(f"{row[0]} {name}: {verdict} ({cycles} cycles)", flush=True)
             if verdict in ("killed", "line gone", "does not build"):
                 return row[0], name, verdict, round(time.monotonic() - start), cycles
