@@ -55,8 +55,9 @@ make elab     # Yosys: no latch, loop, undriven or multiply driven net
 make test     # unit tests and top-level tests, bit-exact against the C++ model
 ```
 
-On a clean clone of this release `.ci/run` passed in 1,756 s on the 8 cores
-of a machine that was also running layout and gate-level builds.
+On a clean clone of ec53c7d `.ci/run` passed in 3,919 s on 8 cores of a
+machine that was also running the builds and tests of seven other work trees
+(load average 11 to 41, mean 27).
 
 Other targets: `make mutants` (every deliberate test bug of `dv/mutants.tsv`),
 `make formal`, `make coverage`, `make error-bound`, `make perf` (long target
