@@ -65,7 +65,9 @@ The testbench is a C++ harness around the Verilated ``cit_top``
 | checker failures   | assertion failures of the bound checkers are counted, printed and fail the test, without stopping the    |
 |                    | simulation                                                                                               |
 +--------------------+----------------------------------------------------------------------------------------------------------+
-| watchdog           | a test fails when jobs are pending and no AXI handshake happens for 200,000 cycles                       |
+| idle watchdog      | a test fails when jobs are pending and none makes progress for 200,000 cycles. Progress is the first     |
+|                    | fetch of a job's descriptor, a read of its inputs or a write of its outputs or record, so a descriptor   |
+|                    | fetched again or a register read does not count                                                          |
 +--------------------+----------------------------------------------------------------------------------------------------------+
 | counter monitor    | bytes read and written on the manager port, and bounds on busy cycles                                    |
 +--------------------+----------------------------------------------------------------------------------------------------------+
@@ -73,11 +75,22 @@ The testbench is a C++ harness around the Verilated ``cit_top``
 |                    | quantizer work item and done, landing beat, slot count add, core post and the drain vector to C++        |
 |                    | through DPI, for the key-set check, the drain check and the quantizer's throughput                       |
 +--------------------+----------------------------------------------------------------------------------------------------------+
-| job watchdog       | a test may bound the cycles from a job's submission to its record                                        |
+| job watchdog       | on in every test: the oldest pending job must be done within 50,000 cycles plus four times its expected  |
+|                    | cycles, counted from the cycle in which every job ahead of it was done. A test may set one fixed bound   |
+|                    | instead (window_whole)                                                                                   |
 +--------------------+----------------------------------------------------------------------------------------------------------+
 | output fill        | the output tensor is filled with a byte pattern before the job, and after it every byte outside the      |
 |                    | job's rows must still hold the pattern                                                                   |
 +--------------------+----------------------------------------------------------------------------------------------------------+
+
+A watchdog that fires fails the test with a line naming it, its bound and
+the cycle, and every test prints the largest use of each bound at its end.
+The expected cycles of a job add the compute of the busiest core (2,048
+cycles per KV tile and query block of 128 tokens, or per 64-token tile in
+windowed mode), the job's bytes at the memory's rate after its stall
+settings, and four memory round trips per round of query blocks. Waits with
+no job pending, such as polling a status bit, are bounded only by each
+test's own limit.
 
 The stream monitor is bound into the testbench build only (``dv/tb/top.mk``),
 never into the product's file lists. It rebuilds, for every query token and
@@ -702,9 +715,13 @@ A row of a unit with its own testbench runs that unit test (``test-dma``,
 at the top level runs one top-level CI test, named in the table as
 ``top:<test>``, with ``+seed=1`` and ``+verilator+rand+reset+2``.
 ``scripts/mutants.py choose`` picks it as the quickest test that kills the
-row. Such a row verilates the mutated RTL with the options of the test build
-with coverage and recompiles only the C++ files whose text changed, and the
-test stops at its first ``FAIL`` line.
+row. The top-level rows share a model of their own without coverage, built
+once beside the first unit-test rows. Each row verilates the mutated RTL
+with its options and recompiles only the C++ files whose text changed, and
+the test stops at its first ``FAIL`` line. The runner records each row's
+verdict, its time and the cycle of the verdict (from the first ``FAIL`` line
+or the cycle count at exit). A top-level row with neither fails the run, as
+does a row whose test passes the wall-clock limit of 900 seconds.
 
 Results
 -------
@@ -953,10 +970,10 @@ CI
 
 ``.ci/run`` runs every per-landing check in one ``make -j`` over the machine's
 cores, with the longest chains started first: the top-level build with
-coverage, which the 60 top-level tests and the mutants wait on, then the
-minimal build and its 26 tests. The two builds compile on cores of their own
-(5 and 3), the tests run six at a time and so do the mutant rows, and make
-stops at the first failure. Target 3 is a listed known issue, so
+coverage, which the 60 top-level tests wait on, the minimal build and its 26
+tests, and the mutants with their own build without coverage. The three
+builds compile on cores of their own (5, 3 and 3), the tests run six at a
+time and so do the mutant rows, and make stops at the first failure. Target 3 is a listed known issue, so
 ``ERROR_BOUND_KNOWN_MISS=1`` reports its miss without failing, and a test in
 ``TOP_KNOWN_FAILING`` (abort_handover) is reported and does not fail the
 target.
