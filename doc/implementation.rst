@@ -299,10 +299,10 @@ before clock-tree synthesis (Constraints).
      - +19.1
    * - ``cit_rfu``, own logic
      - minimal
-     - not measured on this release (113,957 and 32 macros, +629.9 and
-       +19.1 ps on an earlier RTL)
-     -
-     -
+     - 112,361 and 32 macros, as the default build, because the skip
+       detectors sit in ``cit_rfu_rfe``
+     - +559.7
+     - +19.1
    * - ``cit_fp32_mul``
      - both
      - 4,845
@@ -320,10 +320,9 @@ before clock-tree synthesis (Constraints).
      - -2.0, RAM address pins
    * - ``cit_post``, own logic
      - minimal
-     - not measured on this release (46,686 and 16 macros, +1,267.7 and
-       +7.2 ps on an earlier RTL)
-     -
-     -
+     - 46,617 and 16 macros
+     - +1,317.9
+     - +7.2
    * - ``cit_pquant``, own logic
      - both
      - 30,290 and 8 macros

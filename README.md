@@ -92,13 +92,13 @@ row is listed under Known issues.
 | target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | not measured on this release (1.0484 times on an earlier RTL) | `make perf` (perf_window) |
 | target 2 with one head | at least 80%, at most 1.15 times the minimum | 89.52% (2,342,683 busy cycles), 1.0484 times the minimum, bit-exact, key sets of 16,384 query rows checked | `CIT_PERF_HEADS=1 make perf` |
 | quantizer service in the one-head target 2 job | design budget, at most 1,024 cycles per KV tile | 1,206.1 (missed, perf_window fails) | `CIT_PERF_HEADS=1 make perf` |
-| quantizer service, unit test, d = 128 | design budget, at most 1,024 cycles per KV tile | passes (1,018.1 with every tile landed ahead and 1,016.1 with four cores copying KV slots on an earlier RTL) | `make test-kvq` |
+| quantizer service, unit test, d = 128 | design budget, at most 1,024 cycles per KV tile | 1,018.1 with every tile landed ahead, 1,068.2 landing just in time (budget 1,088), 1,016.1 for the tiles landed ahead with four cores copying KV slots | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head over six configurations (missed) | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% | `make test-rfu` |
 | top-level tests, default build | bit-exact | 60 tests, 59 pass bit-exact, abort_handover fails | `make test-top` |
 | top-level tests, minimal build | bit-exact | 26 tests pass bit-exact | `make test-top-minimal` |
 | window key sets, NumPy against the model | equal | 26 shapes equal | `make test-keysets` |
-| jobs with Lq = 32,768 and with Lk = 32,768 | bit-exact | not measured on this release (both bit-exact on an earlier RTL) | `make perf` (long_query, long_key) |
+| jobs with Lq = 32,768 and with Lk = 32,768 | bit-exact | both bit-exact, 489,795 and 1,054,222 cycles (489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` (long_query, long_key) |
 | unit tests | self-checking | all pass | `make test` |
 | formal proofs | proved at small sizes | 24 of 24 pass, and the DMA write proof at its full 16 trackers | `make formal`, `make formal-dma_wr_full` |
 | mutants (deliberate test bugs) | every row killed, at most two waived | 45 rows, all killed, none waived | `make mutants` |
@@ -125,15 +125,11 @@ row is listed under Known issues.
   hour of simulation).
 - Target 2 with 8 heads is not run on this release's RTL, for time (about 80
   minutes of simulation).
-- The long_query and long_key jobs are not run on this release's RTL, for
-  time.
-- The figures that CI checks print were not recorded from this release's run,
-  for time: the coverage percentages and the quantizer unit test's service
-  times. Both checks passed their limits in that run.
+- The coverage percentages were not recorded from this release's run, for
+  time. The check passed its limits in that run.
 - The linked runs of `cit_rfu`, `cit_post`, `cit_core` and `cit_top` in both
-  builds, and the minimal builds of `cit_rfu` and `cit_post`, are not run on
-  this release's RTL, for time. Their last runs predate the shared pair bank
-  and the quantizer and tile manager changes.
+  builds are not run on this release's RTL, for time. Their last runs predate
+  the shared pair bank and the quantizer and tile manager changes.
 - The placement of `cit_gbuf` is not run on this release's RTL, for time
   (3.5 hours). On an earlier RTL, before its decrement inputs were
   registered, it missed setup by 482.0 ps on those inputs.
