@@ -139,7 +139,16 @@ pnr-unit:
 GATE_UNITS   ?= cit_dma cit_pquant cit_post cit_rfu cit_sas cit_cmd cit_stmu cit_kvq cit_gbuf
 GATE_TEST    ?= smoke
 GATE_WORK     = $(abspath $(BUILD))/gate/$(UNIT)_$(SYN_BUILD)
-GATE_SYNTH    = $(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
+
+# A unit with replicated parts (Implementation, Whole block) is too large to simulate flat, so it
+# is taken from its part netlist with those parts left as RTL, and each part is then simulated at
+# gate level as a unit of its own. The parts themselves have no parts, so their part netlists are
+# the same as a flat run and are used as they are.
+GATE_PART_UNITS ?= cit_rfu cit_rfu_rfe cit_post cit_fp32_mul cit_recip cit_fmcu cit_fmcu_dpu cit_kvq
+GATE_FROM_PART   = $(filter $(UNIT),$(GATE_PART_UNITS))
+GATE_SUBPARTS    = $(if $(GATE_FROM_PART),$(SYN_PARTS_$(UNIT)))
+GATE_PART_SYNTH  = $(patsubst %/linked.v,%/netlist.v,$(call syn_netlist,$(UNIT)))
+GATE_SYNTH    = $(if $(GATE_FROM_PART),$(GATE_PART_SYNTH),$(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v)
 GATE_NETLIST  = $(GATE_WORK)/$(UNIT)_gate.v
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(SYN_DIR)/fakeram_models.v
@@ -156,8 +165,7 @@ GATE_CHECKERS = $(filter-out $(abspath $(shell grep -l '^bind $(UNIT) ' rtl/chec
                   $(abspath $(shell cat $(CHECKERS))))
 GATE_TOP_PARAMS = $(filter -G%,$(shell cat $(SYN_FLIST)))
 GATE_PARAM_TEXT = $(foreach option,$(SYN_UNIT_OPTIONS),  parameter $(option) = $(if $(filter minimal,$(SYN_BUILD)),0,1);)
-GATE_PARAM_EXPR = -e '/^module $(UNIT)(/,/);$$/{/);$$/a\$(GATE_PARAM_TEXT)' -e '}'
-GATE_PARAM_SED  = $(if $(GATE_PARAM_TEXT),$(GATE_PARAM_EXPR),-e '')
+GATE_PARAM_AWK  = '/^module $(UNIT)\(/ { header = 1 } { print } header && /\);$$/ { print "$(GATE_PARAM_TEXT)"; header = 0 }'
 GATE_RTL_SCRIPT = read_slang --top cit_top -f $(SYN_FLIST) --blackboxed-module $(UNIT) --keep-hierarchy; \
                   hierarchy -top cit_top; proc; opt_clean; bwmuxmap; write_verilog -noattr $(GATE_WORK)/cit_top_rtl.v
 
@@ -177,12 +185,19 @@ gate:
 endif
 
 # The netlist has no parameters, but the RTL around it still sets the unit's build options,
-# so each is declared with the value the netlist was synthesized with.
+# so each is declared with the value the netlist was synthesized with. Yosys lists the local
+# parameters of a part left as RTL on its instance as well, which Verilator refuses, so only
+# the build options are kept there.
+GATE_SUBPART_AWK = '/^  [A-Za-z_0-9]+ \#\($$/ { head = $$0; sub(/ \#\($$/, "", head); count = 0; skip = 1; next } \
+  skip && /^  \) / { if (count) { print head " \#("; for (i = 1; i <= count; i++) print kept[i] (i < count ? "," : ""); print } \
+  else { sub(/^  \)/, head); print } skip = 0; next } \
+  skip { if ($$0 ~ /^    \.HAS_/) { line = $$0; sub(/,$$/, "", line); kept[++count] = line } next } 1'
+
 gate-netlist:
 	@mkdir -p $(SYN_WORK) $(GATE_WORK)
-	test -f $(GATE_SYNTH) || ($(SYN_FLOW) synth)
-	sed $(GATE_PARAM_SED) $(GATE_SYNTH) > $(GATE_NETLIST)
-	@echo "$(UNIT): $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) cells in $(GATE_NETLIST)"
+	test -f $(GATE_SYNTH) || $(if $(GATE_FROM_PART),$(MAKE) --no-print-directory $(GATE_SYNTH),($(SYN_FLOW) synth))
+	awk $(GATE_SUBPART_AWK) $(GATE_SYNTH) | awk $(GATE_PARAM_AWK) > $(GATE_NETLIST)
+	@echo "$(UNIT): $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) cells and $$(grep -c '^  fake' $(GATE_NETLIST)) macros in $(GATE_NETLIST)$(if $(GATE_SUBPARTS), with $(GATE_SUBPARTS) as RTL)"
 
 # Top-level test through the C++ harness. The cell models carry a timescale and the RTL none.
 gate-test: gate-netlist
@@ -195,11 +210,23 @@ gate-test: gate-netlist
 # muxes as cell instances that Icarus does not know, so bwmuxmap turns them into gates first.
 # Yosys lists every local parameter on a black box instance, and the netlist has none, so
 # they are removed.
+# The parts left as RTL inside a part netlist are written alone and flattened, under a name of
+# their own, so that they cannot meet a module of the same name in the rest of cit_top.
+GATE_SUBPART_SCRIPT = read_slang --top $(1) $(foreach option,$(SYN_OPTIONS_$(1)),-G $(option)=$(call syn_option,$(option:CIT_%=%),$(SYN_BUILD))) \
+                  -f $(SYN_FLIST); hierarchy -top $(1); proc; flatten; opt_clean; bwmuxmap; rename $(1) $(1)_rtl; \
+                  write_verilog -noattr $(GATE_WORK)/$(1)_rtl.v
+GATE_RESET_NETLIST = $(if $(GATE_SUBPARTS),$(GATE_WORK)/$(UNIT)_gate_reset.v,$(GATE_NETLIST))
+
 gate-reset: gate-netlist
 	$(YOSYS) -q -l $(GATE_WORK)/rtl.log -p '$(GATE_RTL_SCRIPT)'
 	sed -i '/^  $(UNIT) #($$/,/^  ) /{/^  ) /!d;s/^  ) /  $(UNIT) /}' $(GATE_WORK)/cit_top_rtl.v
+	$(foreach part,$(GATE_SUBPARTS),$(YOSYS) -q -l $(GATE_WORK)/$(part)_rtl.log -p '$(call GATE_SUBPART_SCRIPT,$(part))' && ) true
+	$(if $(GATE_SUBPARTS),awk '/^  [A-Za-z_0-9]+ #\($$/ { sub(/ #\($$/, ""); name = $$0; skip = 1; next } \
+	  skip && /^  \) / { sub(/^  \)/, name); skip = 0 } !skip' $(GATE_NETLIST) | \
+	  sed $(foreach part,$(GATE_SUBPARTS),-e 's/^  $(part) /  $(part)_rtl /') > $(GATE_RESET_NETLIST))
 	$(IVERILOG) -g2012 -o $(GATE_WORK)/reset.vvp -s cit_gate_reset_tb dv/gate/cit_gate_reset_tb.sv \
-	  $(GATE_WORK)/cit_top_rtl.v $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_WORK)/reset_build.log 2>&1 \
+	  $(GATE_WORK)/cit_top_rtl.v $(GATE_RESET_NETLIST) $(foreach part,$(GATE_SUBPARTS),$(GATE_WORK)/$(part)_rtl.v) \
+	  $(GATE_CELLS) > $(GATE_WORK)/reset_build.log 2>&1 \
 	  || (tail -20 $(GATE_WORK)/reset_build.log; exit 1)
 	$(VVP) -n $(GATE_WORK)/reset.vvp | tee $(GATE_WORK)/reset.log | grep -E '^(PASS|FAIL|X )'
 	@grep -q '^PASS' $(GATE_WORK)/reset.log
