@@ -136,7 +136,8 @@ pnr-unit:
 # GATE LEVEL
 # cit_top is simulated with one unit replaced by its synthesized netlist and the rest as RTL.
 # The whole block does not synthesize on the machines we have (Implementation, Whole block).
-GATE_UNITS   ?= cit_dma cit_pquant cit_post cit_rfu cit_sas cit_cmd cit_stmu cit_kvq cit_gbuf
+GATE_UNITS   ?= cit_dma cit_pquant cit_post cit_fp32_mul cit_recip cit_rfu cit_rfu_rfe cit_sas cit_cmd cit_stmu \
+                cit_kvq cit_gbuf cit_fmcu cit_fmcu_dpu
 GATE_TEST    ?= smoke
 GATE_WORK     = $(abspath $(BUILD))/gate/$(UNIT)_$(SYN_BUILD)
 
