@@ -1165,6 +1165,16 @@ instance of the unit uses the netlist, four of them for a core unit. The
 netlist has no parameters, so a copy of it declares each build option with
 the value it was synthesized with.
 
+A unit with replicated parts of its own (``cit_rfu``, ``cit_post``,
+``cit_fmcu`` and ``cit_kvq``, listed in ``GATE_PART_UNITS``) is too large to
+build flat, so it is taken from its part netlist (Whole block), and the parts
+that the netlist leaves as black boxes stay RTL. Each of those parts
+(``cit_rfu_rfe``, ``cit_fp32_mul``, ``cit_recip`` and ``cit_fmcu_dpu``) is
+then checked as a unit of its own, with every instance of it in ``cit_top``
+as netlist. Its part netlist has no parts, so it is the same as a flat run.
+Yosys lists the local parameters of a black box on its instance as well, so
+the copy of the netlist keeps only the build options there.
+
 .. code-block:: text
 
    make gate UNIT=cit_dma          # both checks below
@@ -1194,6 +1204,9 @@ cycles, releases it and runs 64 more cycles. From the fifth cycle of reset on
 it checks that the AXI4-Lite ready and valid outputs, the AXI4 valid, ready
 and ``m_axi_wlast`` outputs and ``irq`` are 0 or 1 at every cycle. Address,
 ID, length and response fields are checked only while their valid is high.
+The parts that a part netlist leaves as RTL are written by Yosys on their own,
+flattened and renamed with ``_rtl``, so that they cannot meet a module of the
+same name in the rest of ``cit_top``.
 
 The reset check is why two outputs of ``cit_dma`` are gated. ``m_axi_wlast`` is ANDed with
 ``m_axi_wvalid``, because the W queue entries behind it are data and are not
@@ -1203,37 +1216,92 @@ and an unreset tag carried X into ``m_axi_arvalid`` in the netlist. Every
 other array lookup of the DMA by an unreset field is ANDed with the valid of
 its entry, and the one such lookup of ``cit_cmd`` has a reset index.
 
-.. list-table:: Gate level, default build
+.. list-table:: Gate level
    :header-rows: 1
 
    * - Unit as netlist
+     - Build
      - Cells and macros
      - ``make gate-test UNIT=...`` (smoke)
      - ``make gate-reset UNIT=...``
    * - ``cit_dma``
+     - both
      - 31,091
      - pass, bit-exact, 12,264 cycles
      - pass
    * - ``cit_cmd``
+     - default
      - 71,467
      - pass, bit-exact, 12,264 cycles
      - pass
    * - ``cit_pquant``
+     - both
      - 118,104 and 8 macros
      - pass, bit-exact, 12,264 cycles
-     - pass, 9.46 GB
+     - pass
+   * - ``cit_stmu``
+     - default
+     - 147,866 and 5 macros
+     - pass, bit-exact, 12,264 cycles
+     - pass
+   * - ``cit_rfu``, own logic
+     - default
+     - 112,312 and 32 macros
+     - pass, bit-exact, 12,264 cycles
+     - pass
+   * - ``cit_post``, own logic
+     - default
+     - 92,751 and 17 macros
+     - pass, bit-exact, 12,264 cycles
+     - pass
+   * - ``cit_gbuf``
+     - both
+     - 114,263 and 64 macros
+     - pass, bit-exact, 12,264 cycles
+     - pass
    * - ``cit_sas``
-     -
-     - not run with the clocked flop models
+     - both
+     - 129,048 and 148 macros
+     - pass, bit-exact, 12,264 cycles
+     - not run, for time
+   * - ``cit_kvq``, own logic
+     - both
+     - 171,877 and 71 macros
      - not run
-   * - ``cit_stmu``, ``cit_kvq``, ``cit_gbuf``, ``cit_fmcu``, ``cit_rfu``,
-       ``cit_post``
-     -
+     - not run
+   * - ``cit_cmd``, ``cit_stmu``, ``cit_post`` own logic
+     - minimal
+     - 60,917, 70,645 and 5 macros, 46,617
+     - not run
+     - not run
+   * - ``cit_fmcu``, own logic, and ``cit_fmcu_dpu``
+     - both
+     - 104,288 and 92,569
+     - not run
+     - not run
+   * - ``cit_rfu_rfe``
+     - each build
+     - 14,662, minimal 14,455
+     - not run
+     - not run
+   * - ``cit_fp32_mul``, ``cit_recip``
+     - both
+     - 4,845 and 24,942
      - not run
      - not run
 
-A gate-reset pass means every control output is known through reset and the
-64 cycles after it. ``cit_cmd`` is in the list because it drives the
-AXI4-Lite outputs and ``irq``. The netlists are those of synthesis. A build of
-``cit_top`` with one of the larger units as a netlist needs about 9 GB and an
-hour or more, which is why most units are not run.
+The rows marked both are units without a build option of their own, whose
+netlist is the same in the two builds, and were run in the default build.
+``cit_rfu`` has ``HAS_SKIP`` but passes it only to its exponent units, so its
+own netlist is the same in both builds. A gate-reset pass means every control
+output is known through reset and the 64 cycles after it. ``cit_cmd`` is in
+the list because it drives the AXI4-Lite outputs and ``irq``. The netlists
+are those of synthesis, and the cell counts are the standard cells of the
+netlist as simulated.
+
+Each build of ``cit_top`` for ``gate-test`` with one of the larger units took
+6 to 17 minutes and at most 5.8 GB, and the smoke test itself 3 to 12 seconds.
+``gate-reset`` took 4 to 21 minutes and at most 7.9 GB, most of it in Yosys
+writing the RTL part of ``cit_top`` and Icarus compiling it. The checks marked
+not run were not run, for time, because only one of them can run at a time in
+the memory we have.

@@ -107,7 +107,17 @@ row is listed under Known issues.
 | synthesis, every part of `cit_top` timed alone | no negative setup slack at 2,500 ps | met for every part measured, worst +25.4 ps (`cit_sas`), `cit_kvq` +719.5 ps with 171,877 cells and 71 macros, `cit_stmu` +682.4 ps (minimal build +755.7 ps) | `make synth-part UNIT=...` (Implementation, Synthesis) |
 | linked block, `cit_core` and `cit_top` in both builds | no negative setup slack at 2,500 ps | not measured on this release | `make synth UNIT=cit_top` (Implementation, Whole block) |
 | layout, unit by unit | routed, no DRC, setup and hold met at both corners | 10 of 28 runs pass on this release's RTL, 1 passes on an earlier RTL, 17 missed, unfinished or not run | `make pnr` (Implementation, Layout) |
-| gate level, one unit as netlist in `cit_top`, smoke test and reset from X | bit-exact, control outputs known | pass for `cit_dma`, `cit_cmd` and `cit_pquant`, the other units not run | `make gate UNIT=...` (Implementation, Gate level) |
+| gate level, `cit_dma` as netlist in `cit_top`, smoke test and reset from X | bit-exact, control outputs known | 31,091 cells: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_dma` (Implementation, Gate level) |
+| gate level, `cit_cmd`, default build | bit-exact, control outputs known | 71,467 cells: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_cmd` |
+| gate level, `cit_pquant` | bit-exact, control outputs known | 118,104 cells and 8 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_pquant` |
+| gate level, `cit_stmu`, default build | bit-exact, control outputs known | 147,866 cells and 5 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_stmu` |
+| gate level, `cit_rfu` own logic, exponent units as RTL | bit-exact, control outputs known | 112,312 cells and 32 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_rfu` |
+| gate level, `cit_post` own logic, default build, multipliers and reciprocals as RTL | bit-exact, control outputs known | 92,751 cells and 17 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_post` |
+| gate level, `cit_gbuf` | bit-exact, control outputs known | 114,263 cells and 64 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_gbuf` |
+| gate level, `cit_sas` | bit-exact, control outputs known | 129,048 cells and 148 macros: pass, bit-exact in 12,264 cycles, reset not run | `make gate UNIT=cit_sas` |
+| gate level, `cit_kvq` own logic, multipliers and reciprocals as RTL | bit-exact, control outputs known | 171,877 cells and 71 macros: not run | `make gate UNIT=cit_kvq` |
+| gate level, minimal build: `cit_cmd`, `cit_stmu`, `cit_post` own logic | bit-exact, control outputs known | not run | `make gate UNIT=... SYN_BUILD=minimal` |
+| gate level, `cit_fmcu`, `cit_fmcu_dpu`, `cit_rfu_rfe` (both builds), `cit_fp32_mul`, `cit_recip` | bit-exact, control outputs known | not run | `make gate UNIT=...` |
 
 ## Known issues
 
@@ -147,9 +157,12 @@ row is listed under Known issues.
   time.
 - `cit_rfu_rowsum` and `cit_post_scale` are past 40,000 cells and have no part
   split, so only their FP32 adders, multipliers and reciprocal are laid out.
-- The gate-level checks are not run for `cit_sas`, `cit_stmu`, `cit_kvq`,
-  `cit_gbuf`, `cit_fmcu`, `cit_rfu` and `cit_post`, because each build of
-  `cit_top` with one of them needs about 9 GB and an hour or more.
+- The gate-level reset check of `cit_sas`, both gate-level checks of
+  `cit_kvq`, and both checks of the minimal builds of `cit_cmd`, `cit_stmu`
+  and `cit_post` are not run, for time.
+- The gate-level checks are not run for `cit_fmcu`, `cit_fmcu_dpu`,
+  `cit_rfu_rfe` (either build), `cit_fp32_mul` and `cit_recip`, for time. Each
+  check of a unit takes 5 to 20 minutes, one at a time in the memory we have.
 - The quantizer's unit test lands beats in address order, so it never
   reaches the landing snoop's merge bypass (a beat on the word that the beat
   before it wrote). Only the top-level tests reach it, and the snoop's
