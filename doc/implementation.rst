@@ -1263,7 +1263,7 @@ its entry, and the one such lookup of ``cit_cmd`` has a reset index.
      - both
      - 129,048 and 148 macros
      - pass, bit-exact, 12,264 cycles
-     - not run, for time
+     - pass, 9.3 GB
    * - ``cit_kvq``, own logic
      - both
      - 171,877 and 71 macros
@@ -1301,7 +1301,8 @@ netlist as simulated.
 
 Each build of ``cit_top`` for ``gate-test`` with one of the larger units took
 6 to 17 minutes and at most 5.8 GB, and the smoke test itself 3 to 12 seconds.
-``gate-reset`` took 4 to 21 minutes and at most 7.9 GB, most of it in Yosys
-writing the RTL part of ``cit_top`` and Icarus compiling it. The checks marked
+``gate-reset`` took 4 to 21 minutes and at most 7.9 GB, and 35 minutes and
+9.3 GB with ``cit_sas``, most of it in Yosys writing the RTL part of
+``cit_top`` and Icarus compiling it. The checks marked
 not run were not run, for time, because only one of them can run at a time in
 the memory we have.
