@@ -1266,8 +1266,8 @@ its entry, and the one such lookup of ``cit_cmd`` has a reset index.
      - pass, 9.3 GB
    * - ``cit_kvq``, own logic
      - both
-     - 171,877 and 71 macros
-     - not run
+     - 171,780 and 71 macros
+     - pass, bit-exact, 12,264 cycles
      - not run
    * - ``cit_cmd``, ``cit_stmu``, ``cit_post`` own logic
      - minimal

@@ -115,7 +115,7 @@ row is listed under Known issues.
 | gate level, `cit_post` own logic, default build, multipliers and reciprocals as RTL | bit-exact, control outputs known | 92,751 cells and 17 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_post` |
 | gate level, `cit_gbuf` | bit-exact, control outputs known | 114,263 cells and 64 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_gbuf` |
 | gate level, `cit_sas` | bit-exact, control outputs known | 129,048 cells and 148 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_sas` |
-| gate level, `cit_kvq` own logic, multipliers and reciprocals as RTL | bit-exact, control outputs known | 171,877 cells and 71 macros: not run | `make gate UNIT=cit_kvq` |
+| gate level, `cit_kvq` own logic, multipliers and reciprocals as RTL | bit-exact, control outputs known | 171,780 cells and 71 macros: pass, bit-exact in 12,264 cycles, reset not run | `make gate UNIT=cit_kvq` |
 | gate level, minimal build: `cit_cmd`, `cit_stmu`, `cit_post` own logic | bit-exact, control outputs known | not run | `make gate UNIT=... SYN_BUILD=minimal` |
 | gate level, `cit_fmcu`, `cit_fmcu_dpu`, `cit_rfu_rfe` (both builds), `cit_fp32_mul`, `cit_recip` | bit-exact, control outputs known | not run | `make gate UNIT=...` |
 
@@ -157,8 +157,9 @@ row is listed under Known issues.
   time.
 - `cit_rfu_rowsum` and `cit_post_scale` are past 40,000 cells and have no part
   split, so only their FP32 adders, multipliers and reciprocal are laid out.
-- Both gate-level checks of `cit_kvq`, and both checks of the minimal builds
-  of `cit_cmd`, `cit_stmu` and `cit_post`, are not run, for time.
+- The gate-level reset check of `cit_kvq`, and both gate-level checks of the
+  minimal builds of `cit_cmd`, `cit_stmu` and `cit_post`, are not run, for
+  time.
 - The gate-level checks are not run for `cit_fmcu`, `cit_fmcu_dpu`,
   `cit_rfu_rfe` (either build), `cit_fp32_mul` and `cit_recip`, for time. Each
   check of a unit takes 5 to 20 minutes, one at a time in the memory we have.
