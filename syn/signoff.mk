@@ -63,15 +63,18 @@ PNR_PARAMS_cit_kvq_lane = LANE_COUNT 4 META_W 31
 PNR_PARAMS_cit_stmu_post = QUEUE_DEPTH 12
 
 # Eight lanes of each of the four scale groups, one adder tree part each, keep the whole
-# dequantization path of cit_fmcu_dpu (92,569 cells at 32 lanes a group).
+# dequantization path of cit_fmcu_dpu (92,569 cells at 32 lanes a group). At this size it is
+# still 56,643 cells, most of them in the dequantization of the four groups, which has no
+# size of its own.
 PNR_PARAMS_cit_fmcu_dpu = GROUP_LANES 8
 
 # cit_rfu_rowsum is 45,207 cells with its 16-key chunk tree. A 4-key tree keeps its chunk
-# pair, row half and row-sum update stages.
+# pair, row half and row-sum update stages, in 18,428 cells.
 PNR_PARAMS_cit_rfu_rowsum = CHUNK_KEYS 4
 
 # cit_post_scale is 59,663 cells with eight rows, most of them in its reciprocal and in the
-# max-abs registers of each row. Two rows keep the pass sequence and the scale tables.
+# max-abs registers of each row. Two rows keep the pass sequence and the scale tables, in
+# 29,058 cells and the inverse table's macro.
 PNR_PARAMS_cit_post_scale = ROWS 2
 
 # The quantizer's parts at the depths that cit_kvq gives them. cit_post_out takes the queue
@@ -80,6 +83,9 @@ PNR_PARAMS_cit_kvq_match = DATA_DEPTH 72 SCALE_DEPTH 44
 PNR_PARAMS_cit_kvq_read  = DATA_DEPTH 72
 PNR_PARAMS_cit_kvq_pack  = DEPTH 16
 PNR_PARAMS_cit_post_out  = DEPTH 10
+
+# cit_sas_kvbuf is 92,165 cells and has no size parameter, so it is listed but not yet
+# laid out.
 
 # The pending queue of cit_stmu_post on its register-file macros. cit_pair_bank keeps its
 # defaults, the shape of the score banks of cit_rfu, which cit_post shares.
