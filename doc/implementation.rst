@@ -25,7 +25,8 @@ worst setup path. The full timing log beside them also lists the cells and
 macros of every instance down to two levels of hierarchy (``UNIT`` lines), the
 ten worst setup endpoints at WC, the ten worst hold endpoints at BC, and every
 failing setup endpoint at WC. The core utilization is 40% unless
-``CORE_UTILIZATION`` is given.
+``CORE_UTILIZATION`` is given or the unit has its own floorplan (Layout,
+Floorplan).
 
 Flow settings
 -------------
@@ -833,17 +834,84 @@ rest, so that the router can be given fewer threads (``PNR_ROUTE_CORES``, by
 default ``SYN_CORES``). Fewer threads did not lower the router's memory on
 ``cit_dma``, so no unit sets it.
 
+Floorplan
+~~~~~~~~~
+
+Every run starts from a square core at 40% utilization, with the ports placed
+by the IO placer on M4 and M5, at least two tracks apart. There are three
+exceptions, all in ``syn/config.mk``.
+
+* A part laid out alone can have more ports than the edge of that core holds,
+  because its ports are the wide buses between units. ``cit_sas_flow`` has
+  2,946 ports on 103 um2 of cells. Once synthesis has written the netlist,
+  ``syn/pin_utilization.py`` lowers the utilization until every port fits on
+  85% of the pin positions of the core edge. This gives ``cit_sas_dispatch``
+  23.1%, ``cit_sas_intake`` 24.3%, ``cit_sas_issue`` 5.9% and
+  ``cit_sas_flow`` 1.5%. The run of ``cit_sas_flow`` in Results was made with
+  the edge at most 70% full, at 1.0%.
+* ``cit_dma`` runs at 50% with a placement density of 0.65 (below).
+* ``cit_gbuf_bank`` runs at 30% with its macros placed by script (Results).
+
+The detailed router makes one worker for every 7 by 7 cells of the global
+route grid and runs the workers in four interleaved sets. It keeps the routes
+of every worker of a set in memory until the whole set is done, so its peak
+memory grows with the die area as well as with the routing, and the pin
+count does not set it.
+
+``cit_dma`` has 3,003 ports (AXI data in both directions, the landing port and
+the four core write beats) on 4,107 um2 of cells. We first gave it a core of
+143 um at 20%, with its ports three tracks apart and a placement density of
+0.35, to ease the pin escapes. Global route had no overflow (11.2% of its
+resources used), but the first iteration of the detailed route held 11.7 GB
+at 40% of its workers, and the process was ended by the machine's memory
+limit at 12.2 GB. At 50% the core is 90.5 um and the ports use 80% of the
+pin positions at two tracks. Global route then used 21.0% of its resources
+with no overflow, and the detailed route peaked at 9.5 GB and needed five
+iterations (6,970, 667, 313, 10 and 0 violations).
+
 Sizes
 ~~~~~
 
 The sizes of the units are local parameters of ``cit_pkg`` (lanes, DPUs,
-banks, trackers and buffer depths), shared by every unit, and no unit has a
-parameter that reduces it. Their only parameters are the build options
-(``HAS_STA``, ``HAS_SKIP``, ``HAS_INT8OUT``) and the dispatch order of
-``cit_sas``. A unit past 40,000 cells is therefore laid out by its parts, each
-a module of its own. A part with a build option of its own is laid out in both
-builds, and a part without one is the same netlist in both builds and is laid
-out once.
+banks, trackers and buffer depths), shared by every unit. A unit past 40,000
+cells is laid out by its parts, each a module of its own. A part with a build
+option of its own is laid out in both builds, and a part without one is the
+same netlist in both builds and is laid out once. The glue of a unit around
+its parts is not laid out.
+
+A part that is itself past 40,000 cells is laid out at a reduced size,
+through a parameter that its parent leaves at the default. The values are
+``PNR_PARAMS_<part>`` in ``syn/signoff.mk``, and the table of Results names
+them. A part whose parent sets other parameters is laid out with the parent's
+values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Parameter
+     - Cells at synthesis, full and reduced
+   * - ``cit_kvq_lane``
+     - ``LANE_COUNT`` 4 of 16 identical lanes
+     - 114,386, reduced not measured
+   * - ``cit_stmu_post``
+     - ``QUEUE_DEPTH`` 12 of 48 entries in each core queue
+     - 44,591 and 32,754
+   * - ``cit_rfu_rowsum``
+     - ``CHUNK_KEYS`` 4 of 16 keys in the chunk tree
+     - 45,207 and 18,428
+   * - ``cit_post_scale``
+     - ``ROWS`` 2 of 8 rows
+     - 59,663 and 29,058 with 1 macro
+   * - ``cit_fmcu_dpu``
+     - ``GROUP_LANES`` 8 of 32 lanes in each of the four scale groups
+     - 92,569 and 56,643
+
+The reduced parts keep their control and pipeline registers. ``cit_fmcu_dpu``
+stays past 40,000 cells at its smallest size, because most of it is the
+dequantization of its four groups, which has no size parameter, and it is not
+laid out. ``cit_sas_kvbuf`` (92,165 cells) and ``cit_gbuf`` whole (114,327
+cells and 64 macros) have no size parameter and are not laid out either.
 
 .. list-table::
    :header-rows: 1
@@ -854,50 +922,51 @@ out once.
    * - ``cit_dma``
      - 31,091
      - whole
-   * - ``cit_rfu``
-     - more than 249,000 (17 ``cit_rfu_rfe``)
-     - ``cit_rfu_rfe`` in both builds. ``cit_rfu_rowsum`` (45,207 cells) is
-       itself past 40,000 cells, and only its ``cit_fp32_add`` and
-       ``cit_fp32_mul`` are laid out.
-   * - ``cit_pquant``
-     - 30,290 and 8 macros of own logic, with ``cit_recip`` and two
-       ``cit_fp32_mul``
-     - ``cit_recip``, ``cit_fp32_mul``
-   * - ``cit_post``
-     - 92,804 and 17 macros of own logic, with 34 multipliers and 2
-       reciprocals
-     - ``cit_post_recip``. ``cit_post_scale`` (default build only) is 59,663
-       cells, and only its ``cit_recip`` and ``cit_fp32_mul`` are laid out.
-   * - ``cit_fmcu_dpu``
-     - 92,569
-     - ``cit_fp32_add``. The lane multipliers and the sum tree are written in
-       the unit itself, so it has no other part.
+   * - ``cit_cmd``
+     - 71,467
+     - ``cit_cmd_ring`` and ``cit_cmd_regs`` in both builds,
+       ``cit_cmd_track`` and ``cit_cmd_abort`` once
+   * - ``cit_stmu``
+     - more than 40,000
+     - ``cit_stmu_agen``, ``cit_stmu_trav``, ``cit_stmu_issue``,
+       ``cit_stmu_wtrav``, ``cit_stmu_post`` (reduced), ``cit_stmu_resid``
+       and ``cit_fifo_ram`` at the shape of the pending queue (286 bits by
+       32 on macros). No part has a build option, and the minimal build only
+       leaves out ``cit_stmu_wtrav`` and ``cit_stmu_resid``, so the default
+       runs cover it.
+   * - ``cit_gbuf``
+     - 114,327 and 64 macros
+     - ``cit_gbuf_bank``, ``cit_gbuf_slots`` and the whole unit, because the
+       crossbar with its request queues cannot be placed alone (Synthesis)
+   * - ``cit_kvq``
+     - more than 40,000
+     - ``cit_kvq_match``, ``cit_kvq_lane`` (reduced), ``cit_kvq_pack``,
+       ``cit_kvq_read``, ``cit_kvq_vscale``, ``cit_kvq_write``,
+       ``cit_kvq_land`` and ``cit_kvq_rotate``, the queues at the depths
+       that ``cit_kvq`` gives them
    * - ``cit_sas``
      - 129,196 and 148 macros
      - ``cit_sas_intake``, ``cit_sas_issue``, ``cit_sas_dispatch``,
        ``cit_sas_flow``, ``cit_sas_kvbuf`` and ``cit_sas_qbuf``.
        ``cit_sas_acc`` and ``cit_sas_pbuf`` hold little besides their macros,
-       which are those of ``cit_sas_qbuf``, and are not laid out.
-   * - ``cit_cmd``
-     - 71,467
-     - ``cit_cmd_ring`` and ``cit_cmd_regs`` in both builds,
-       ``cit_cmd_track`` and ``cit_cmd_abort`` once. The glue in ``cit_cmd``
-       itself is not laid out.
-   * - ``cit_stmu``
+       which are those of ``cit_sas_qbuf``.
+   * - ``cit_fmcu``
      - more than 40,000
-     - ``cit_stmu_agen``, ``cit_stmu_trav``, ``cit_stmu_issue``,
-       ``cit_stmu_wtrav``, ``cit_stmu_post`` and ``cit_stmu_resid``. No part
-       has a build option, and the minimal build only leaves out
-       ``cit_stmu_wtrav`` and ``cit_stmu_resid``, so the default runs cover
-       it.
-   * - ``cit_kvq``
-     - more than 40,000, ``cit_kvq_lane`` alone 114,386
-     - ``cit_kvq_lane`` with 4 of its 16 identical lanes (``LANE_COUNT``, set
-       by ``PNR_PARAMS_cit_kvq_lane``)
-   * - ``cit_gbuf``
-     - 114,327 and 64 macros
-     - ``cit_gbuf_bank``, ``cit_gbuf_slots``. The crossbar cannot be placed
-       alone (Synthesis).
+     - ``cit_fmcu_dpu`` (reduced) and its ``cit_fp32_add``
+   * - ``cit_rfu``
+     - more than 249,000 (17 ``cit_rfu_rfe``)
+     - ``cit_rfu_rfe`` and ``cit_rfu_rescale`` in both builds,
+       ``cit_rfu_rowsum`` (reduced) and ``cit_pair_bank`` at the shape of
+       the score banks, which Post shares
+   * - ``cit_pquant``
+     - 30,290 and 8 macros of own logic, with ``cit_recip`` and two
+       ``cit_fp32_mul``
+     - ``cit_recip``, ``cit_fp32_mul``
+   * - ``cit_post``
+     - 92,804 and 17 macros of own logic
+     - ``cit_post_recip``, ``cit_post_scale`` (reduced, default build only),
+       ``cit_post_out`` at the default build's queue depth of 10, which holds
+       the minimal build's 6, ``cit_post_quant`` and ``cit_post_walk``
 
 Results
 ~~~~~~~
@@ -918,101 +987,44 @@ slack columns are the final layout's.
    * - ``cit_dma``
      - default
      - 31,091
-     - +449.2 after global route
-     - +40.7 after global route
-     - stopped in detailed route
-     - missed, detailed route stopped for memory
-   * - ``cit_rfu_rfe``
-     - default
-     - 14,662
-     - +427.6
-     - +40.4
-     - 135, 5.1
+     - +626.7
+     - +37.8
+     - 65, 9.7
      - pass
-   * - ``cit_fp32_add``
-     - default
-     - 2,508
-     - +488.5
-     - +51.0
-     - 19, 2.1
-     - pass
-   * - ``cit_fp32_mul``
-     - default
-     - 4,845
-     - +565.5
-     - +50.1
-     - 24, 2.5
-     - pass
-   * - ``cit_recip``
-     - default
-     - 24,942
-     - +827.4
-     - +49.6
-     - 156, 7.4
-     - pass
-   * - ``cit_gbuf_slots``
-     - default
-     - 6,906
-     -
-     -
-     -
-     - not measured on this release (pass, +922.3 and +38.9 ps, on an
-       earlier RTL)
-   * - ``cit_gbuf_bank``
-     - default
-     - 2,562 and 4 macros
-     - +1,306.2
-     - +3.7
-     - 26, 9.1
-     - pass
-   * - ``cit_post_recip``
-     - default
-     - 30,493 and 8 macros
-     - +671.5
-     - +5.9
-     - 103, 10.3
-     - pass
-   * - ``cit_rfu_rfe``
-     - minimal
-     - 14,455
-     -
-     -
-     -
-     - did not finish, stopped in detailed route
    * - ``cit_cmd_ring``
      - default
      - 37,068
      -
      -
      -
-     - not run
+     - not run, for time
    * - ``cit_cmd_ring``
      - minimal
      -
      -
      -
      -
-     - not run
+     - not run, for time
    * - ``cit_cmd_regs``
      - default
      - 4,650
      - +1,129.9
      - +35.1
      - 14, 2.8
-     - pass
+     - pass, in an earlier round
    * - ``cit_cmd_regs``
      - minimal
      -
      -
      -
      -
-     - not run
+     - not run, for time
    * - ``cit_cmd_track``
      - default
      - 2,340
      - +1,236.5
      - +37.7
-     - 4, 2.0
+     - 8, 1.2
      - pass
    * - ``cit_cmd_abort``
      - default
@@ -1020,103 +1032,299 @@ slack columns are the final layout's.
      - +260.0
      - +39.3
      - 98, 9.6
-     - pass
-   * - ``cit_sas_intake``
-     - default
-     -
-     -
-     -
-     -
-     - not run
-   * - ``cit_sas_issue``
-     - default
-     -
-     -
-     -
-     -
-     - not run
-   * - ``cit_sas_dispatch``
-     - default
-     -
-     -
-     -
-     -
-     - not run
-   * - ``cit_sas_flow``
-     - default
-     -
-     -
-     -
-     -
-     - not run
-   * - ``cit_sas_kvbuf``
-     - default
-     -
-     -
-     -
-     -
-     - not run
-   * - ``cit_sas_qbuf``
-     - default
-     -
-     -
-     -
-     -
-     - not run
-   * - ``cit_kvq_lane``, 4 lanes
-     - default
-     -
-     -
-     -
-     -
-     - not run
+     - pass, in an earlier round
    * - ``cit_stmu_agen``
      - default
      - 25,476
      -
      -
-     - 11, 1.0 before the stop
-     - did not finish, stopped in detailed route for memory
+     -
+     - did not finish in an earlier round, stopped in detailed route for memory, not run again for time
    * - ``cit_stmu_trav``
      - default
      - 1,991
      - +1,199.7
      - +39.7
-     - 5, 1.8
+     - 8, 1.2
      - pass
    * - ``cit_stmu_issue``
      - default
+     - 8,107
      -
      -
      -
-     -
-     - not run
+     - not run, for time
    * - ``cit_stmu_wtrav``
      - default
+     - 18,793
      -
      -
      -
-     -
-     - not run
-   * - ``cit_stmu_post``
+     - not run, for time
+   * - ``cit_stmu_post``, ``QUEUE_DEPTH`` 12
      - default
+     - 32,754
      -
      -
      -
-     -
-     - not run
+     - not run, for time
    * - ``cit_stmu_resid``
      - default
+     - 39,535
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_fifo_ram``, 286 by 32, on macros
+     - default
+     - 3,401
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_gbuf_bank``
+     - default
+     - 2,562 and 4 macros
+     - +1,306.2
+     - +3.7
+     - 26, 9.1
+     - pass, in an earlier round
+   * - ``cit_gbuf_slots``
+     - default
+     - 6,906
+     -
+     -
+     -
+     - not measured on this release (pass, +922.3 and +38.9 ps, on an earlier RTL)
+   * - ``cit_gbuf``
+     - default
+     - 114,327 and 64 macros
+     -
+     -
+     -
+     - not run, past 40,000 cells with no size parameter
+   * - ``cit_kvq_match``
+     - default
      -
      -
      -
      -
-     - not run
+     - not run, for time
+   * - ``cit_kvq_lane``, ``LANE_COUNT`` 4
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_kvq_pack``
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_kvq_read``
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_kvq_vscale``
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_kvq_write``
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_kvq_land``
+     - default
+     -
+     -
+     -
+     -
+     - not run, its move onto register files landed during this round
+   * - ``cit_kvq_rotate``
+     - default
+     -
+     -
+     -
+     -
+     - not run, its move onto register files landed during this round
+   * - ``cit_sas_intake``
+     - default
+     - 2,843
+     - +1,199.8
+     - +42.4
+     - 24, 1.8
+     - pass
+   * - ``cit_sas_issue``
+     - default
+     - 11,510
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_sas_dispatch``
+     - default
+     - 1,218
+     - +783.4
+     - +42.4
+     - 8, 1.2
+     - pass
+   * - ``cit_sas_flow``
+     - default
+     - 659
+     - +1,312.7
+     - +24.7
+     - 28, 3.5
+     - pass
+   * - ``cit_sas_kvbuf``
+     - default
+     - 92,165
+     -
+     -
+     -
+     - not run, past 40,000 cells with no size parameter
+   * - ``cit_sas_qbuf``
+     - default
+     - 1,672
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_fmcu_dpu``, ``GROUP_LANES`` 8
+     - default
+     - 56,643
+     -
+     -
+     -
+     - not run, past 40,000 cells at its smallest size
+   * - ``cit_fp32_add``
+     - default
+     - 2,508
+     - +488.5
+     - +51.0
+     - 19, 2.1
+     - pass, in an earlier round
+   * - ``cit_rfu_rfe``
+     - default
+     - 14,662
+     - +427.6
+     - +40.4
+     - 135, 5.1
+     - pass, in an earlier round
+   * - ``cit_rfu_rfe``
+     - minimal
+     - 14,455
+     -
+     -
+     -
+     - did not finish in an earlier round, stopped in detailed route, not run again for time
+   * - ``cit_rfu_rowsum``, ``CHUNK_KEYS`` 4
+     - default
+     - 18,428
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_rfu_rescale``
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_rfu_rescale``
+     - minimal
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_pair_bank``
+     - default
+     - 12,297
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_fp32_mul``
+     - default
+     - 4,845
+     - +565.5
+     - +50.1
+     - 24, 2.5
+     - pass, in an earlier round
+   * - ``cit_recip``
+     - default
+     - 24,942
+     - +827.4
+     - +49.6
+     - 156, 7.4
+     - pass, in an earlier round
+   * - ``cit_post_recip``
+     - default
+     - 30,493 and 8 macros
+     - +671.5
+     - +5.9
+     - 103, 10.3
+     - pass, in an earlier round
+   * - ``cit_post_scale``, ``ROWS`` 2
+     - default
+     - 29,058 and 1 macro
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_post_out``, ``DEPTH`` 10
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_post_quant``
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
+   * - ``cit_post_walk``
+     - default
+     -
+     -
+     -
+     -
+     - not run, for time
 
-Ten of the 28 runs pass on this release's RTL. The machine has 8 cores and
-24 GB shared with other builds, and the detailed route is the step that runs
-short of memory. ``cit_dma`` needs about 9 GB for about three hours there,
-with no other run of that size beside it.
+The rows marked as passing in an earlier round were not run again on this
+release's RTL, whose parts they cover did not change, and their run folders
+are not in this build folder, so ``make pnr-table`` counts them as not run.
+The machine has 8 cores and 24 GB shared with other builds, and the runs of
+this round used ``SYN_CORES=4`` for ``cit_dma`` and 1 for the small parts, at
+most about 10 GB at once. The detailed route is the step that limits how many
+runs go side by side, because it needs 1 to 3.5 GB on a small part and up to
+10 GB on a part of 30,000 cells.
+
+``cit_dma`` passes at 50% utilization (Floorplan) in 65 minutes. Setup at WC
+is +626.7 ps, from ``u_agen.split_phase_q`` into the read tracker entries, and
+hold at BC +37.8 ps, with neither the clock tree step nor global route
+finding a hold violation. Setup at BC is +1,209.2 ps and hold at WC
++47.5 ps.
+
+The three small parts of ``cit_sas`` pass on their pin-limited cores.
+``cit_sas_flow`` is almost only wires between its 2,946 ports, and its hold
+at BC (+24.7 ps) is the lowest of the three.
 
 ``cit_gbuf_bank`` needs its macros placed by script
 (``syn/cit_gbuf_bank_macros.tcl``). The macro placer put the four macros
