@@ -855,8 +855,7 @@ exceptions, all in ``syn/config.mk``.
 The detailed router makes one worker for every 7 by 7 cells of the global
 route grid and runs the workers in four interleaved sets. It keeps the routes
 of every worker of a set in memory until the whole set is done, so its peak
-memory grows with the die area as well as with the routing, and the pin
-count does not set it.
+memory grows with the die area as well as with the routing.
 
 ``cit_dma`` has 3,003 ports (AXI data in both directions, the landing port and
 the four core write beats) on 4,107 um2 of cells. We first gave it a core of
