@@ -1013,11 +1013,11 @@ slack columns are the final layout's.
      - pass, in an earlier round
    * - ``cit_cmd_regs``
      - minimal
-     -
-     -
-     -
-     -
-     - not run, for time
+     - 4,556
+     - +1,134.9
+     - +37.5
+     - 22, 2.2
+     - pass
    * - ``cit_cmd_track``
      - default
      - 2,340
@@ -1052,7 +1052,7 @@ slack columns are the final layout's.
      -
      -
      -
-     - not run, for time
+     - did not finish, in the first iteration of detailed route at the deadline
    * - ``cit_stmu_wtrav``
      - default
      - 18,793
@@ -1076,11 +1076,11 @@ slack columns are the final layout's.
      - not run, for time
    * - ``cit_fifo_ram``, 286 by 32, on macros
      - default
-     - 3,401
-     -
-     -
-     -
-     - not run, for time
+     - 3,401 and 5 macros
+     - +1,179.5
+     - +18.8
+     - 36, 2.5
+     - pass
    * - ``cit_gbuf_bank``
      - default
      - 2,562 and 4 macros
@@ -1199,7 +1199,7 @@ slack columns are the final layout's.
      -
      -
      -
-     - not run, for time
+     - did not finish, in the first iteration of detailed route at the deadline
    * - ``cit_fmcu_dpu``, ``GROUP_LANES`` 8
      - default
      - 56,643
@@ -1310,10 +1310,10 @@ The rows marked as passing in an earlier round were not run again on this
 release's RTL, whose parts they cover did not change, and their run folders
 are not in this build folder, so ``make pnr-table`` counts them as not run.
 The machine has 8 cores and 24 GB shared with other builds, and the runs of
-this round used ``SYN_CORES=4`` for ``cit_dma`` and 1 for the small parts, at
-most about 10 GB at once. The detailed route is the step that limits how many
-runs go side by side, because it needs 1 to 3.5 GB on a small part and up to
-10 GB on a part of 30,000 cells.
+this round used ``SYN_CORES=4`` for ``cit_dma`` and 1 for the small parts,
+with at most about 10 GB at once. The detailed route is the step that limits
+how many runs go side by side, because it needs 1 to 3.5 GB on a small part
+and up to 10 GB on a part of 30,000 cells.
 
 ``cit_dma`` passes at 50% utilization (Floorplan) in 65 minutes. Setup at WC
 is +626.7 ps, from ``u_agen.split_phase_q`` into the read tracker entries, and
@@ -1323,7 +1323,10 @@ finding a hold violation. Setup at BC is +1,209.2 ps and hold at WC
 
 The three small parts of ``cit_sas`` pass on their pin-limited cores.
 ``cit_sas_flow`` is almost only wires between its 2,946 ports, and its hold
-at BC (+24.7 ps) is the lowest of the three.
+at BC (+24.7 ps) is the lowest of the three. ``cit_fifo_ram`` at the shape of
+the pending queue passes with its five macros, at +18.8 ps of hold at BC.
+``cit_stmu_issue`` and ``cit_sas_qbuf`` were started late in the round and
+were still in the first iteration of their detailed route at the deadline.
 
 ``cit_gbuf_bank`` needs its macros placed by script
 (``syn/cit_gbuf_bank_macros.tcl``). The macro placer put the four macros
