@@ -1049,10 +1049,10 @@ slack columns are the final layout's.
    * - ``cit_stmu_issue``
      - default
      - 8,107
-     -
-     -
-     -
-     - did not finish, in the first iteration of detailed route at the deadline
+     - +1,030.4
+     - +44.3
+     - 33, 3.5
+     - pass
    * - ``cit_stmu_wtrav``
      - default
      - 18,793
@@ -1199,7 +1199,7 @@ slack columns are the final layout's.
      -
      -
      -
-     - did not finish, in the first iteration of detailed route at the deadline
+     - did not finish, in the second iteration of detailed route at the deadline
    * - ``cit_fmcu_dpu``, ``GROUP_LANES`` 8
      - default
      - 56,643
@@ -1325,8 +1325,9 @@ The three small parts of ``cit_sas`` pass on their pin-limited cores.
 ``cit_sas_flow`` is almost only wires between its 2,946 ports, and its hold
 at BC (+24.7 ps) is the lowest of the three. ``cit_fifo_ram`` at the shape of
 the pending queue passes with its five macros, at +18.8 ps of hold at BC.
-``cit_stmu_issue`` and ``cit_sas_qbuf`` were started late in the round and
-were still in the first iteration of their detailed route at the deadline.
+``cit_stmu_issue`` passes with +1,030.4 ps of setup at WC. ``cit_sas_qbuf``
+was started late in the round and was still in the second iteration of its
+detailed route at the deadline.
 
 ``cit_gbuf_bank`` needs its macros placed by script
 (``syn/cit_gbuf_bank_macros.tcl``). The macro placer put the four macros
