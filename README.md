@@ -106,7 +106,7 @@ row is listed under Known issues.
 | CI pass on a clean clone | passes, aiming at half an hour | 2,823 s on 8 cores of a machine also running three long simulations, a layout and gate-level runs | `.ci/run` |
 | synthesis, every part of `cit_top` timed alone | no negative setup slack at 2,500 ps | met for every part measured, worst +25.4 ps (`cit_sas`), `cit_kvq` +719.5 ps with 171,877 cells and 71 macros, `cit_stmu` +682.4 ps (minimal build +755.7 ps) | `make synth-part UNIT=...` (Implementation, Synthesis) |
 | linked block, `cit_core` and `cit_top` in both builds | no negative setup slack at 2,500 ps | not measured on this release | `make synth UNIT=cit_top` (Implementation, Whole block) |
-| layout, unit by unit | routed, no DRC, setup and hold met at both corners | 17 of 46 runs pass: 9 run on this RTL (`cit_dma`, the minimal `cit_cmd_regs`, `cit_cmd_track`, `cit_stmu_trav`, `cit_stmu_issue`, `cit_fifo_ram`, `cit_sas_intake`, `cit_sas_dispatch` and `cit_sas_flow`; `cit_dma` at +626.7 ps setup at WC and +37.8 ps hold at BC) and 8 whose RTL is unchanged since their run. `cit_gbuf_slots` passes on an earlier RTL only. Not run for time: `cit_cmd_ring` (both builds), `cit_stmu_wtrav`, `cit_stmu_post`, `cit_stmu_resid`, `cit_kvq_match`, `cit_kvq_lane`, `cit_kvq_pack`, `cit_kvq_read`, `cit_kvq_vscale`, `cit_kvq_write`, `cit_sas_issue`, `cit_rfu_rowsum`, `cit_rfu_rescale` (both builds), `cit_pair_bank`, `cit_post_scale`, `cit_post_out`, `cit_post_quant` and `cit_post_walk`. Still in detailed route at the deadline: `cit_sas_qbuf`. Stopped for memory and not run again: `cit_stmu_agen` and the minimal `cit_rfu_rfe`. Not laid out: `cit_kvq_land` and `cit_kvq_rotate` (their register-file change came after the layout runs started), `cit_fmcu_dpu`, `cit_sas_kvbuf` and `cit_gbuf` whole (past 40,000 cells at their smallest size) | `make pnr`, `make pnr-table` (Implementation, Layout) |
+| layout, unit by unit | routed, no DRC, setup and hold met at both corners | 17 of 46 runs pass: 9 run on this RTL (`cit_dma`, the minimal `cit_cmd_regs`, `cit_cmd_track`, `cit_stmu_trav`, `cit_stmu_issue`, `cit_fifo_ram`, `cit_sas_intake`, `cit_sas_dispatch` and `cit_sas_flow`; `cit_dma` at +626.7 ps setup at WC and +37.8 ps hold at BC) and 8 whose RTL is unchanged since their run. `cit_gbuf_slots` passes on an earlier RTL only. Not run for time: `cit_cmd_ring` (both builds), `cit_stmu_wtrav`, `cit_stmu_post`, `cit_stmu_resid`, `cit_kvq_match`, `cit_kvq_lane`, `cit_kvq_pack`, `cit_kvq_read`, `cit_kvq_vscale`, `cit_kvq_write`, `cit_sas_issue`, `cit_rfu_rowsum`, `cit_rfu_rescale` (both builds), `cit_pair_bank`, `cit_post_scale`, `cit_post_out`, `cit_post_quant` and `cit_post_walk`. Stopped in detailed route for time: `cit_sas_qbuf`. Stopped for memory and not run again: `cit_stmu_agen` and the minimal `cit_rfu_rfe`. Not laid out: `cit_kvq_land` and `cit_kvq_rotate` (their register-file change came after the layout runs started), `cit_fmcu_dpu`, `cit_sas_kvbuf` and `cit_gbuf` whole (past 40,000 cells at their smallest size) | `make pnr`, `make pnr-table` (Implementation, Layout) |
 | gate level, `cit_dma` as netlist in `cit_top`, smoke test and reset from X | bit-exact, control outputs known | 31,091 cells: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_dma` (Implementation, Gate level) |
 | gate level, `cit_cmd`, default build | bit-exact, control outputs known | 71,467 cells: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_cmd` |
 | gate level, `cit_pquant` | bit-exact, control outputs known | 118,104 cells and 8 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_pquant` |
