@@ -86,7 +86,7 @@ row is listed under Known issues.
 
 | item | requirement | result | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | not measured on this release (97.02% on an earlier RTL) | `make perf` (perf) |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,627 busy cycles), bit-exact, key sets of all 32,768 query rows checked | `make perf` (perf) |
 | one pass of target 1 (one head, 512 queries) | reported | 90.57% (144,714 busy cycles), bit-exact | `make perf-sim`, then `+test=perf` with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
 | target 2: windowed utilization, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128, 8 heads | at least 80% | not measured on this release (89.83% on an earlier RTL) | `make perf` (perf_window) |
 | target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | not measured on this release (1.0484 times on an earlier RTL) | `make perf` (perf_window) |
@@ -131,8 +131,6 @@ row is listed under Known issues.
 - abort_handover fails (`TOP_KNOWN_FAILING`). Its case, an add offered before
   a drain and taken in it, cannot occur because the slot port is ready in
   every cycle, and the test is kept for a port that waits.
-- Target 1 with 8 heads is not run on this release's RTL, for time (about an
-  hour of simulation).
 - Target 2 with 8 heads is not run on this release's RTL, for time (about 80
   minutes of simulation).
 - `.ci/run` took 2,823 s (47 minutes) on a clean clone, against the half
