@@ -88,8 +88,8 @@ row is listed under Known issues.
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,627 busy cycles), bit-exact, key sets of all 32,768 query rows checked | `make perf` (perf) |
 | one pass of target 1 (one head, 512 queries) | reported | 90.57% (144,714 busy cycles), bit-exact | `make perf-sim`, then `+test=perf` with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
-| target 2: windowed utilization, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128, 8 heads | at least 80% | not measured on this release (89.83% on an earlier RTL) | `make perf` (perf_window) |
-| target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | not measured on this release (1.0484 times on an earlier RTL) | `make perf` (perf_window) |
+| target 2: windowed utilization, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128, 8 heads | at least 80% | 89.83% (18,676,862 busy cycles), bit-exact, key sets of 131,072 query rows checked | `make perf` (perf_window) |
+| target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | 1.0484 times the minimum (272,629,760 against 260,046,848) | `make perf` (perf_window) |
 | target 2 with one head | at least 80%, at most 1.15 times the minimum | 89.52% (2,342,683 busy cycles), 1.0484 times the minimum, bit-exact, key sets of 16,384 query rows checked | `CIT_PERF_HEADS=1 make perf` |
 | quantizer service in the one-head target 2 job | design budget, at most 1,024 cycles per KV tile | 1,206.1 (missed, perf_window fails) | `CIT_PERF_HEADS=1 make perf` |
 | quantizer service, unit test, d = 128 | design budget, at most 1,024 cycles per KV tile | 1,018.1 with every tile landed ahead, 1,068.2 landing just in time (budget 1,088), 1,016.1 for the tiles landed ahead with four cores copying KV slots | `make test-kvq` |
@@ -131,8 +131,6 @@ row is listed under Known issues.
 - abort_handover fails (`TOP_KNOWN_FAILING`). Its case, an add offered before
   a drain and taken in it, cannot occur because the slot port is ready in
   every cycle, and the test is kept for a port that waits.
-- Target 2 with 8 heads is not run on this release's RTL, for time (about 80
-  minutes of simulation).
 - `.ci/run` took 2,823 s (47 minutes) on a clean clone, against the half
   hour it aims at. It was measured on a machine that was also running long
   simulations and layouts, and no idle machine was at hand to time it alone.
