@@ -49,8 +49,8 @@ TOP_VENV := $(TOP_BUILD)/venv
 TOP_PYTHON := $(TOP_VENV)/bin/python
 GENERATOR_CASE := $(TOP_BUILD)/generator_case.bin
 
-.PHONY: test-top test-top-minimal test-model perf error-bound top-sim perf-sim
-TOP_TESTS += test-top test-top-minimal
+.PHONY: test-top test-top-minimal test-model perf test-perf-check error-bound top-sim perf-sim
+TOP_TESTS += test-top test-top-minimal test-perf-check
 
 # $(1) object folder, $(2) file lists, $(3) build defines, $(4) further options and sources, $(5) gcc
 # optimization of the model's evaluation code (-O1 if empty), $(6) compile jobs (TOP_BUILD_JOBS if
@@ -175,14 +175,31 @@ test-top: test-model $(TOP_SIM) $(GENERATOR_CASE)
 test-top-minimal: $(TOP_MINIMAL_SIM) $(TOP_VENV)/.installed
 	$(call top_run,$(TOP_MINIMAL_SIM),$(TOP_MINIMAL_TESTS),$(TOP_BUILD)/logs_minimal)
 
-# Long measurement runs, outside CI: the long jobs, target 1 and target 2
+# Long measurement runs, outside CI: the long jobs, target 1 and target 2. They run side by side,
+# each to its own log, and make perf fails if any of them fails.
+PERF_TESTS ?= $(TOP_LONG_TESTS) perf perf_window
+PERF_LOGS ?= $(TOP_BUILD)
+
 perf: $(PERF_SIM) $(TOP_VENV)/.installed
-	cd $(TOP_BUILD) && for test in $(TOP_LONG_TESTS); do \
-	  $(PERF_SIM) +test=$$test +seed=$(TOP_SEED) +verilator+rand+reset+2 | tee $$test.log | tail -4; done
-	cd $(TOP_BUILD) && $(PERF_SIM) +test=perf +seed=$(TOP_SEED) +verilator+rand+reset+2 | tee perf.log
-	@cd $(TOP_BUILD) && CIT_PYTHON=$(TOP_PYTHON) CIT_SCRIPTS=$(TOP_DV_DIR)/scripts \
-	  $(PERF_SIM) +test=perf_window +seed=$(TOP_SEED) +verilator+rand+reset+2 > perf_window.log 2>&1; \
-	  rc=$$?; grep -E "perf_window|PASSED|FAILED|FAIL" perf_window.log | tail -30; exit $$rc
+	@mkdir -p $(PERF_LOGS) && cd $(PERF_LOGS) && for test in $(PERF_TESTS); do \
+	  CIT_PYTHON=$(TOP_PYTHON) CIT_SCRIPTS=$(TOP_DV_DIR)/scripts \
+	    $(PERF_SIM) +test=$$test +seed=$(TOP_SEED) +verilator+rand+reset+2 > $$test.log 2>&1 & \
+	  echo $$! > $$test.pid; done; \
+	status=0; for test in $(PERF_TESTS); do \
+	  wait $$(cat $$test.pid); rc=$$?; rm -f $$test.pid; \
+	  grep -E "^\[$$test\] |PASSED|FAILED|FAIL" $$test.log | tail -12; \
+	  if [ $$rc -ne 0 ]; then echo "$$test failed (exit $$rc), log $(PERF_LOGS)/$$test.log"; status=1; fi; \
+	done; exit $$status
+
+# make perf on a one-head job of 64 queries and keys, far below target 1, must fail with the miss.
+test-perf-check: $(TOP_SIM) $(TOP_VENV)/.installed
+	@mkdir -p $(TOP_BUILD)/perf_check
+	@if CIT_PERF_HEADS=1 CIT_PERF_TOKENS=64 $(MAKE) --no-print-directory perf PERF_SIM=$(TOP_SIM) \
+	    PERF_TESTS=perf PERF_LOGS=$(TOP_BUILD)/perf_check > $(TOP_BUILD)/perf_check/make.log 2>&1; then \
+	  echo "test-perf-check: make perf passed a job below target 1"; exit 1; fi
+	@grep -q "target 1 missed" $(TOP_BUILD)/perf_check/perf.log || \
+	  { echo "test-perf-check: make perf failed without the target 1 miss"; exit 1; }
+	@echo "test-perf-check: make perf fails below target 1"
 
 # ERROR_BOUND_KNOWN_MISS=1 reports a target miss (exit 3) as the listed known issue instead of
 # failing; a crash or any other error still fails.

@@ -1494,9 +1494,10 @@ void test_perf(Harness& h) {
   finish_jobs(h, 400'000'000);
   const uint64_t busy = h.reg_read64(kRegPerfBusyLo);
   const uint64_t mac = h.reg_read64(kRegPerfMacLo);
+  const double utilization = busy ? mac / (4.0 * busy) : 0.0;
   std::printf("[perf] heads %u queries %u keys %u: PERF_BUSY %llu PERF_MAC %llu utilization %.2f%% (target 90%%)\n",
-              heads, queries, tokens, (unsigned long long)busy, (unsigned long long)mac,
-              busy ? 100.0 * mac / (4.0 * busy) : 0.0);
+              heads, queries, tokens, (unsigned long long)busy, (unsigned long long)mac, 100.0 * utilization);
+  if (utilization < 0.90) h.fail("target 1 missed: utilization below 90%");
   h.check_counters();
 }
 
