@@ -114,11 +114,13 @@ Control and status
 
 ``CTRL.enable`` allows descriptor fetches. Clearing it stops the fetch of new
 descriptors, and descriptors already fetched are still started and run to
-completion. Writing 1 to ``CTRL.restart`` while ``STATUS.halted`` is set
-clears the halt, and fetching resumes at ``RING_HEAD`` if ``CTRL.enable`` is
-set. A restart written while the ring is not halted, including while it is
-draining, has no effect. A write of 3 to ``CTRL`` enables and restarts in one
-access.
+completion. A fetch counts from its request inside the block, so up to two
+fetches requested before the clear can still appear on the port afterwards,
+and their descriptors run as well. Writing 1 to ``CTRL.restart`` while
+``STATUS.halted`` is set clears the halt, and fetching resumes at
+``RING_HEAD`` if ``CTRL.enable`` is set. A restart written while the ring is
+not halted, including while it is draining, has no effect. A write of 3 to
+``CTRL`` enables and restarts in one access.
 
 ``BUILD`` reports the build options. A descriptor that asks for windowed
 mode in a build without windowing, or for INT8 output in a build without INT8
@@ -126,8 +128,9 @@ output, is invalid.
 
 ``STATUS.busy`` is set while a descriptor fetch is outstanding, while a
 fetched descriptor waits to be started, and while a started descriptor waits
-for its record's write response. ``STATUS.draining`` is set from a ring
-error until the halt, and ``STATUS.halted`` from the halt until a restart.
+for its record's write response. ``STATUS.draining`` is set from the cycle
+after a ring error takes effect until the halt, and ``STATUS.halted`` from the
+halt until a restart.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -172,7 +175,9 @@ The counters count from reset, wrap at 2^64 and cannot be written.
 
 * ``PERF_BUSY`` adds one in every cycle with ``STATUS.busy`` set.
 * ``PERF_MAC`` adds the number of cores that issued a MAC beat in the cycle
-  (0 to 4).
+  (0 to 4). A core issues 1,024 MAC beats for each query half of 64 rows that
+  a KV tile serves, so 2,048 for each query block and KV tile in dense mode,
+  partial ones included.
 * ``PERF_RD`` and ``PERF_WR`` add 32 for every beat on the manager port's R
   and W channels, descriptor fetches and completion records included.
 
@@ -203,8 +208,8 @@ again after a halt, so software may reuse a descriptor slot once
 The record of index ``i`` goes to ``COMP_BASE + 32 * i``. Records are
 written in ring order, and each only after its job is complete. The write
 responses of records return in the same order, and ``IRQ_STATUS[0]`` is set
-in the cycle after each record's write response. The ring then frees the
-job tag.
+in the cycle after each record's write response, an error response included.
+The ring then frees the job tag.
 
 Jobs and tags
 ~~~~~~~~~~~~~
@@ -212,12 +217,15 @@ Jobs and tags
 Four job tags are shared by the jobs in flight. Every started descriptor,
 valid or invalid, holds a tag until its record's write response, so at most
 four started descriptors wait for their records. Tags are given out in ring
-order.
+order, and the n-th descriptor started after reset, counted from 0, takes tag
+``n mod 4``.
 
 A job is complete when every one of the four cores has reported the end of
 the job and, after that, the DMA reports no write of the job without its
 write response. A job with a data bus error still runs to its end. An
-invalid descriptor is complete as soon as it is started.
+invalid descriptor, and one aborted before its start, is complete as soon as
+it is started. A started job that is aborted is complete when it is drained
+(Abort), which leaves no read or write of it outstanding.
 
 A valid descriptor with the fence bit set is started only when every earlier
 job is complete. A job without the fence bit may overlap the reads and compute
@@ -317,12 +325,13 @@ word   bits      field
 3..7             0
 ====== ========= =========================================================
 
-Bit 8 is set by a non-finite Q, K or V element and by a Q or K row whose
-rotation overflows BF16 (Numerics, Rotation of Q and K), which only finite
-lanes above about 2^124 reach. A job with both a bus error and non-finite input has status 2 and bit 8 set.
-An invalid descriptor has status 1 and bit 8 clear. An aborted job has status
-3, whatever errors it met, and bit 8 as seen up to the abort. A descriptor
-that is aborted before it is started has status 3 even if it is invalid.
+Bits not listed are 0. Bit 8 is set by a non-finite Q, K or V element and by
+a Q or K row whose rotation overflows BF16 (Numerics, Rotation of Q and K),
+which only finite lanes above about 2^124 reach. A job with both a bus error
+and non-finite input has status 2 and bit 8 set. An invalid descriptor has
+status 1 and bit 8 clear. An aborted job has status 3, whatever errors it
+met, and bit 8 as seen up to the abort. A descriptor that is aborted before
+it is started has status 3 even if it is invalid.
 
 Output tensor
 -------------
@@ -350,8 +359,8 @@ INT8 output.
 Software that polls records should process them in ring order and stop at
 the first record whose done bit is clear. Because several record writes may
 be in flight, a later record can become visible before an earlier one. A
-record is visible in memory no later than the cycle ``IRQ_STATUS[0]`` is set
-for it.
+record whose write has an ``OKAY`` response is visible in memory no later
+than the cycle ``IRQ_STATUS[0]`` is set for it.
 
 Errors
 ------
@@ -370,7 +379,8 @@ completion write error      failed record kept, drain, then halt         [1]    
 =========================== ============================================ ============== ===========
 
 ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]`` are set when the invalid descriptor
-is started, and bits 3 and 4 when the DMA or the quantizer reports the event.
+is started, but not for one aborted before its start. Bits 3 and 4 are set
+when the DMA or the quantizer reports the event.
 
 Ring errors
 ~~~~~~~~~~~
@@ -381,7 +391,9 @@ descriptor arrives, and ``ERR_STATUS[1]`` with the failed write response. In
 the drain:
 
 * from the moment the error takes effect, no further descriptor is started
-  or fetched, and descriptors fetched but not started are dropped;
+  and no further fetch is requested, and descriptors fetched but not started
+  are dropped, including those of up to two fetches requested earlier that
+  appear on the port afterwards;
 * every job already started runs to completion, and its record is written in
   ring order;
 * when the last record has its write response, ``STATUS.halted`` and
@@ -449,11 +461,13 @@ performed.
   does not lie between the oldest descriptor without a record (started or
   not, so ``RING_HEAD`` when no started descriptor waits for its record) and
   ``RING_TAIL``, in ring order with the tail excluded, is ignored.
-* A pending-abort bit is cleared when the record of that index is written,
-  so a later descriptor at the same index is not affected.
+* A record counts as written from the issue of its write, and an abort of
+  its index from then on is ignored. The pending-abort bit is cleared at that
+  issue, so a later descriptor at the same index is not affected.
 * A descriptor that is not yet started when its bit is set is still fetched
   and started in ring order, but moves no data. Its record has status 3 and
-  is written in ring order.
+  is written in ring order. Such a descriptor is complete when it is started,
+  like an invalid one, so a fence does not wait for its record.
 * A started job whose completion has not yet been reached is drained by job
   tag, and its record has status 3. The tile manager stops issuing fetches
   and posts for it, each core discards its posts, tiles, rows and unissued
@@ -464,8 +478,9 @@ performed.
   tag drained.
 * The aborted record is written only after the tag is drained and the DMA
   reports no read and no write of the job outstanding, so no write of an
-  aborted job reaches memory after its record. A fence on a later job waits
-  for that record like for any other.
+  aborted job reaches memory after its record. An aborted job is complete
+  when it is drained, so a fence on a later job waits for the drain and not
+  for the record.
 * A job that is complete when the abort takes effect (every core has
   reported its end and its writes have their responses) is not affected, and
   its record has its own status. A job end or write response accepted in the

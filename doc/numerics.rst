@@ -158,7 +158,9 @@ becomes the row maximum).
    2^-9). A threshold of 0 never fires. The build without skipping has no
    detector.
 2. ``y = add(mul(t, alpha), beta)``.
-3. If ``y < 2^23`` (including -inf) the result is +0. This is the FP32
+3. A NaN ``y``, which only ``t = 0`` with ``alpha = +inf`` gives, yields the
+   canonical NaN. A valid scale above about 2^104.5 makes ``alpha`` +inf.
+   If ``y < 2^23`` (including -inf) the result is +0. This is the FP32
    underflow point.
 4. Otherwise ``n = (uint32) y`` (y is an integer here), ``e = n[30:23]``,
    ``f = n[22:0]``. If ``y >= 2^31`` or ``e = 255`` the result is +inf. No valid

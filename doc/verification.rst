@@ -767,8 +767,8 @@ this RTL, and a figure beside it is from an earlier RTL.
 |                                |                                |                                                    | CIT_PERF_QUERIES=512``         |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | target 2, perf_window, 8 heads | at least 80%, at most 1.15     | 89.83% and 1.0484 met, 1,205.7 cycles per KV tile  | ``make perf``                  |
-|                                | times the byte minimum, at     | missed                                             |                                |
-|                                | most 1,024 quantizer cycles    |                                                    |                                |
+|                                | times the byte minimum, at     | missed, bit-exact, key sets of 131,072 query rows  |                                |
+|                                | most 1,024 quantizer cycles    | checked                                            |                                |
 |                                | per KV tile                    |                                                    |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | target 2, perf_window, one     | as above                       | 89.52% and 1.0484 met, 1,206.1 cycles per KV tile  | ``CIT_PERF_HEADS=1 make perf`` |
@@ -830,9 +830,10 @@ Target 1
 ``perf`` runs 8 heads of 4,096 tokens at d = 128, so ``PERF_MAC`` must be
 33,554,432, exactly 8 heads x 8 passes x 4 cores x 64 tiles x 2,048 MAC cycles
 per tile, and the utilization is ``PERF_MAC / (4 x PERF_BUSY)``. The full run
-takes about an hour of simulation and is not measured on this release. One
-pass alone (one head, 512 queries, 4,096 keys) takes 144,714 busy cycles
-(90.57%), because its start and drain are not hidden behind other passes.
+takes about an hour of simulation and reaches 97.02% (8,646,627 busy cycles).
+It is bit-exact, and the key sets of all 32,768 query rows match. One pass
+alone (one head, 512 queries, 4,096 keys) takes 144,714 busy cycles (90.57%),
+because its start and drain are not hidden behind other passes.
 
 Target 2
 ~~~~~~~~
@@ -840,15 +841,18 @@ Target 2
 Target 2 is measured with 8 heads (``make perf``, test ``perf_window``) and,
 for quicker runs, with one head (``CIT_PERF_HEADS=1``). The model's best
 member is the 1x4x2 group, with 844 KV misses per unit. The 8-head run takes
-about 80 minutes and is not measured on this release. The one-head run reaches
-89.52% (2,342,683 busy cycles) and reads 34,078,720 bytes less the descriptor
-fetch, 1.0484 times the minimum of 32,505,856 (compulsory 12,582,912), and its
-quantizer takes 1,206.1 cycles per KV tile against the 1,024 allowed. It is
+about 80 minutes. It reaches 89.83% (18,676,862 busy cycles) and reads
+272,629,760 bytes less the descriptor fetch, 1.0484 times the minimum of
+260,046,848, and its quantizer takes 1,205.7 cycles per KV tile. It is
+bit-exact, and the key sets of its 131,072 query rows match. The one-head run
+reaches 89.52% (2,342,683 busy cycles) and reads 34,078,720 bytes less the
+descriptor fetch, 1.0484 times the minimum of 32,505,856 (compulsory
+12,582,912), and its quantizer takes 1,206.1 cycles per KV tile. It is
 bit-exact, and the key sets of its 16,384 query rows match. The byte ratio is
-what the KV reserve costs in the tile manager's timed model as well. The test
-fails on the quantizer's service alone. In the job, 1,032 K and V items queue
-behind the one ahead at 528.8 cycles each, and 792 items start cold at 699.8
-cycles each.
+what the KV reserve costs in the tile manager's timed model as well. Both runs
+fail on the quantizer's service alone, against the 1,024 cycles allowed. In the
+one-head job, 1,032 K and V items queue behind the one ahead at 528.8 cycles
+each, and 792 items start cold at 699.8 cycles each.
 
 A cold item is charged from its last landed beat, and it issues its first read
 only then, because an item reads its staging tile after the whole tile has
@@ -989,11 +993,11 @@ We took the following readings where the specification is silent.
   such a job are checked only for staying inside the job's output rows.
 * ``PERF_BUSY`` follows ``STATUS.busy``, whose start and end the testbench
   cannot see exactly, so the test checks it between bounds.
-* Clearing ``CTRL.enable`` stops the fetch of new descriptors, but no bound is
-  given for a fetch the block had already requested. In ring_control the
-  third descriptor's read reached the port 325 cycles after the write's
-  response, so the test checks the number fetched (at most two ahead of the
-  job being handed over) and not the time.
+* A fetch requested before ``CTRL.enable`` is cleared can still appear on
+  the port afterwards (Interface, Control and status), and no bound is given
+  on when. In ring_control the third descriptor's read reached the port 325
+  cycles after the write's response, so the test checks the number fetched
+  (at most two ahead of the job being handed over) and not the time.
 * The error-bound generator leaves the kernel radius and the order of the
   random draws open. We truncate at three sigma and draw per head the shared
   field, the V field, then noise, gain and offset for Q, K and V in turn.
