@@ -276,6 +276,7 @@ module cit_dma_wr_formal
   // BURST LENGTHS IN TAKE ORDER
   // AW and W each replay the lengths of the bursts in the order their first beats were taken.
   localparam int unsigned LEN_DEPTH = IDS;
+  localparam int unsigned QUEUE_DEPTH = 2;  // AW and W queues of cit_dma_wr
 
   typedef logic [WR_ID_W-1:0] len_ptr_t;
   typedef logic [WR_ID_W:0] len_count_t;
@@ -337,14 +338,120 @@ module cit_dma_wr_formal
       assert (!w_fire || w_len_count_q != '0);  // a_w_beat_has_burst
       // a_w_last_in_take_order
       assert (!w_fire || m_axi_wlast == (w_beat_q == 8'(w_len_q[w_len_read_q])));
+      // a_w_lead_bound
+      assert (32'(aw_len_count_q) <= 32'(w_len_count_q) + QUEUE_DEPTH);
+    end
+  end
+
+  // W BURSTS PER AW
+  // The n-th W burst belongs to the n-th AW, whichever channel is accepted first. The lengths of
+  // the channel that leads wait in its own queue, so at most one of the two queues holds entries.
+  logic       [LEN_DEPTH-1:0][7:0] aw_lead_len_q;  // awlen of AWs ahead of their W
+  len_ptr_t                        aw_lead_write_q;
+  len_ptr_t                        aw_lead_read_q;
+  len_count_t                      aw_lead_count_q;
+  logic       [LEN_DEPTH-1:0][7:0] w_lead_len_q;  // beats minus one of W ahead of AW
+  len_ptr_t                        w_lead_write_q;
+  len_ptr_t                        w_lead_read_q;
+  len_count_t                      w_lead_count_q;
+  logic                            w_final;
+  logic                            w_aw_known;
+  logic       [          7:0]      w_aw_len;
+  logic                            aw_lead_push;
+  logic                            aw_lead_pop;
+  logic                            w_lead_push;
+  logic                            w_lead_pop;
+
+  assign w_final = w_fire && m_axi_wlast;
+
+  // AW of the open W burst, from the queue or from this edge
+  assign w_aw_known = aw_lead_count_q != '0 || (w_lead_count_q == '0 && aw_fire);
+  assign w_aw_len = aw_lead_count_q != '0 ? aw_lead_len_q[aw_lead_read_q] : m_axi_awlen;
+
+  // queue moves
+  assign w_lead_pop = aw_fire && w_lead_count_q != '0;
+  assign w_lead_push = w_final && !w_aw_known;
+  assign aw_lead_pop = w_final && aw_lead_count_q != '0;
+  assign aw_lead_push = aw_fire && w_lead_count_q == '0 && !(w_final && aw_lead_count_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_lead_write_q <= '0;
+      aw_lead_read_q  <= '0;
+      aw_lead_count_q <= '0;
+      w_lead_write_q  <= '0;
+      w_lead_read_q   <= '0;
+      w_lead_count_q  <= '0;
+    end else begin
+      if (aw_lead_push) begin
+        aw_lead_write_q <= aw_lead_write_q + len_ptr_t'(1);
+      end
+      if (aw_lead_pop) begin
+        aw_lead_read_q <= aw_lead_read_q + len_ptr_t'(1);
+      end
+      aw_lead_count_q <= aw_lead_count_q + len_count_t'(aw_lead_push) - len_count_t'(aw_lead_pop);
+      if (w_lead_push) begin
+        w_lead_write_q <= w_lead_write_q + len_ptr_t'(1);
+      end
+      if (w_lead_pop) begin
+        w_lead_read_q <= w_lead_read_q + len_ptr_t'(1);
+      end
+      w_lead_count_q <= w_lead_count_q + len_count_t'(w_lead_push) - len_count_t'(w_lead_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_lead_push) begin
+      aw_lead_len_q[aw_lead_write_q] <= m_axi_awlen;
+    end
+    if (w_lead_push) begin
+      w_lead_len_q[w_lead_write_q] <= w_beat_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // a_lead_queue_bound of cit_dma_checker, at this harness's depth
+      assert (aw_lead_count_q <= len_count_t'(LEN_DEPTH) &&
+              w_lead_count_q <= len_count_t'(LEN_DEPTH));
+      // a_w_burst_beats of cit_dma_checker
+      assert (!w_fire || w_beat_q < 8'(MAX_BURST_BEATS));
+      // a_w_last_matches_len of cit_dma_checker
+      assert (!(w_fire && w_aw_known) ||
+              (w_beat_q <= w_aw_len && m_axi_wlast == (w_beat_q == w_aw_len)));
+      // a_aw_len_matches_w of cit_dma_checker
+      assert (!aw_fire || (w_lead_count_q != '0 ? m_axi_awlen == w_lead_len_q[w_lead_read_q] :
+                           (aw_lead_count_q != '0 || w_beat_q <= m_axi_awlen)));
     end
   end
 `endif
 
 `ifdef FORMAL_COVER
   // REACHABILITY
+  // Channel order: AWs accepted minus W bursts finished, and whether a W burst is open.
+  logic signed [3:0] aw_minus_w_q;
+  logic              w_open_q;
+  logic              w_fire;
+
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_minus_w_q <= '0;
+      w_open_q     <= 1'b0;
+    end else begin
+      aw_minus_w_q <= aw_minus_w_q + 4'(aw_fire) - 4'(w_fire && m_axi_wlast);
+      if (w_fire) begin
+        w_open_q <= !m_axi_wlast;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
+      cover (aw_fire && w_fire && !w_open_q && aw_minus_w_q == '0);
+      cover (w_fire && m_axi_wlast && !aw_fire && aw_minus_w_q == '0);
+      cover (aw_minus_w_q == -4'sd2);
       cover (wr_entry_valid == '1);
       cover (alloc && b_fire);
       cover (cmd_in_use == id_count_t'(1) && wr_tag_count[1] == tag_count_t'(2));

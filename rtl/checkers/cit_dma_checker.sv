@@ -420,34 +420,70 @@ module cit_dma_checker
       wr_outstanding_q <= outstanding_t'(DMA_WR_TRACKERS))
   else $error("more than 16 writes outstanding");
 
-  // W beats per AW: the beat count of the burst on W is held against the queued AW lengths.
-  localparam int unsigned W_LEN_DEPTH = 32;
-  localparam int unsigned W_LEN_PTR_W = $clog2(W_LEN_DEPTH);
+  // W BURSTS PER AW
+  // The n-th W burst belongs to the n-th AW, whichever channel is accepted first. The lengths of
+  // the channel that leads wait in its own queue, so at most one of the two queues holds entries.
+  localparam int unsigned LEAD_DEPTH = 32;
+  localparam int unsigned LEAD_PTR_W = $clog2(LEAD_DEPTH);
 
-  logic [            7:0] w_len_fifo_q  [W_LEN_DEPTH];
-  logic [W_LEN_PTR_W-1:0] w_len_write_q;
-  logic [W_LEN_PTR_W-1:0] w_len_read_q;
-  logic [  W_LEN_PTR_W:0] w_len_count_q;
-  logic [            7:0] w_beat_q;
-  logic                   w_fire;
+  typedef logic [LEAD_PTR_W-1:0] lead_ptr_t;
+  typedef logic [LEAD_PTR_W:0] lead_count_t;
+
+  logic        [7:0] aw_lead_len_q   [LEAD_DEPTH];  // awlen of AWs ahead of their W
+  lead_ptr_t         aw_lead_write_q;
+  lead_ptr_t         aw_lead_read_q;
+  lead_count_t       aw_lead_count_q;
+  logic        [7:0] w_lead_len_q    [LEAD_DEPTH];  // beats minus one of W ahead of AW
+  lead_ptr_t         w_lead_write_q;
+  lead_ptr_t         w_lead_read_q;
+  lead_count_t       w_lead_count_q;
+  logic        [7:0] w_beat_q;
+  logic              w_fire;
+  logic              w_final;
+  logic              w_aw_known;
+  logic        [7:0] w_aw_len;
+  logic              aw_lead_push;
+  logic              aw_lead_pop;
+  logic              w_lead_push;
+  logic              w_lead_pop;
 
   assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign w_final = w_fire && m_axi_wlast;
+
+  // AW of the open W burst, from the queue or from this edge
+  assign w_aw_known = aw_lead_count_q != '0 || (w_lead_count_q == '0 && aw_fire);
+  assign w_aw_len = aw_lead_count_q != '0 ? aw_lead_len_q[aw_lead_read_q] : m_axi_awlen;
+
+  // queue moves
+  assign w_lead_pop = aw_fire && w_lead_count_q != '0;
+  assign w_lead_push = w_final && !w_aw_known;
+  assign aw_lead_pop = w_final && aw_lead_count_q != '0;
+  assign aw_lead_push = aw_fire && w_lead_count_q == '0 && !(w_final && aw_lead_count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_len_write_q <= '0;
-      w_len_read_q  <= '0;
-      w_len_count_q <= '0;
-      w_beat_q      <= '0;
+      aw_lead_write_q <= '0;
+      aw_lead_read_q  <= '0;
+      aw_lead_count_q <= '0;
+      w_lead_write_q  <= '0;
+      w_lead_read_q   <= '0;
+      w_lead_count_q  <= '0;
+      w_beat_q        <= '0;
     end else begin
-      if (aw_fire) begin
-        w_len_write_q <= w_len_write_q + W_LEN_PTR_W'(1);
+      if (aw_lead_push) begin
+        aw_lead_write_q <= aw_lead_write_q + lead_ptr_t'(1);
       end
-      if (w_fire && m_axi_wlast) begin
-        w_len_read_q <= w_len_read_q + W_LEN_PTR_W'(1);
+      if (aw_lead_pop) begin
+        aw_lead_read_q <= aw_lead_read_q + lead_ptr_t'(1);
       end
-      w_len_count_q <= w_len_count_q + (W_LEN_PTR_W + 1)'(aw_fire) -
-          (W_LEN_PTR_W + 1)'(w_fire && m_axi_wlast);
+      aw_lead_count_q <= aw_lead_count_q + lead_count_t'(aw_lead_push) - lead_count_t'(aw_lead_pop);
+      if (w_lead_push) begin
+        w_lead_write_q <= w_lead_write_q + lead_ptr_t'(1);
+      end
+      if (w_lead_pop) begin
+        w_lead_read_q <= w_lead_read_q + lead_ptr_t'(1);
+      end
+      w_lead_count_q <= w_lead_count_q + lead_count_t'(w_lead_push) - lead_count_t'(w_lead_pop);
       if (w_fire) begin
         w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 8'd1;
       end
@@ -455,19 +491,33 @@ module cit_dma_checker
   end
 
   always_ff @(posedge clk) begin
-    if (aw_fire) begin
-      w_len_fifo_q[w_len_write_q] <= m_axi_awlen;
+    if (aw_lead_push) begin
+      aw_lead_len_q[aw_lead_write_q] <= m_axi_awlen;
+    end
+    if (w_lead_push) begin
+      w_lead_len_q[w_lead_write_q] <= w_beat_q;
     end
   end
 
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> w_len_count_q != '0)
-  else $error("W beat sent ahead of its AW");
+  a_lead_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_lead_count_q <= lead_count_t'(LEAD_DEPTH) && w_lead_count_q <= lead_count_t'(LEAD_DEPTH))
+  else $error("AW and W channels more than 32 bursts apart");
+
+  a_w_burst_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> w_beat_q < 8'(MAX_BURST_BEATS))
+  else $error("W burst runs past 8 beats");
 
   a_w_last_matches_len :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_len_count_q != '0 |->
-      m_axi_wlast == (w_beat_q == w_len_fifo_q[w_len_read_q]))
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_aw_known |->
+      w_beat_q <= w_aw_len && m_axi_wlast == (w_beat_q == w_aw_len))
   else $error("wlast does not match awlen");
+
+  a_aw_len_matches_w :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |->
+      (w_lead_count_q != '0) ? m_axi_awlen == w_lead_len_q[w_lead_read_q] :
+      (aw_lead_count_q != '0 || w_beat_q <= m_axi_awlen))
+  else $error("awlen does not match the W beats sent ahead of it");
 
   // OUTSTANDING WRITES PER TAG
   for (genvar tag = 0; tag < NUM_JOB_TAGS; tag++) begin : g_tag_count

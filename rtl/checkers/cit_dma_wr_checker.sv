@@ -222,6 +222,8 @@ module cit_dma_wr_checker
 
   // BURST LENGTHS IN TAKE ORDER
   // AW and W each replay the lengths of the bursts in the order their first beats were taken.
+  // Each channel is held to the take order on its own, because the AW and W queues pop
+  // independently and W can lead its AW or be accepted on the same edge.
   typedef logic [WR_ID_W-1:0] take_ptr_t;
   typedef logic [WR_ID_W:0] take_count_t;
 
@@ -286,6 +288,13 @@ module cit_dma_wr_checker
   assert property (@(posedge clk) disable iff (!rst_n) w_fire |->
       m_axi_wlast == (w_beat_q == 8'(w_len_q[w_len_read_q])))
   else $error("wlast differs from the length of the burst taken in its turn");
+
+  // A burst taken and not yet accepted on AW waits in the AW queue, so W finishes at most
+  // QUEUE_DEPTH bursts ahead of AW.
+  a_w_lead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(aw_len_count_q) <= 32'(w_len_count_q) + QUEUE_DEPTH)
+  else $error("W more bursts ahead of AW than the AW queue holds");
 
   a_w_last_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !m_axi_wvalid |-> !m_axi_wlast)
