@@ -1,5 +1,6 @@
 #include "axi_memory.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -19,6 +20,8 @@ void AxiMemory::reset() {
   reads_outstanding_ = 0;
   read_credit_ = 0;
   write_data_.clear();
+  write_ahead_.clear();
+  write_order_ = WriteOrderCounts{};
   write_responses_.clear();
   write_current_ = -1;
   writes_outstanding_ = 0;
@@ -127,14 +130,50 @@ void AxiMemory::choose_write_response(uint64_t cycle) {
   out_.bresp = write_responses_[pick].front().info.response;
 }
 
+void AxiMemory::bind_write_beats(uint64_t cycle) {
+  while (!write_data_.empty() && !write_ahead_.empty()) {
+    WriteBurst& burst = write_data_.front();
+    const WriteBeat& beat = write_ahead_.front();
+    const bool first = burst.received == 0;
+    if (beat.cycle < burst.address_cycle) {
+      if (!write_order_.beats_ahead_of_address++) write_order_.first_ahead_cycle = beat.cycle;
+      write_order_.bursts_ahead_of_address += first;
+    } else if (first && beat.cycle == burst.address_cycle) {
+      if (!write_order_.bursts_with_address++) write_order_.first_with_address_cycle = beat.cycle;
+    }
+
+    const bool last = burst.received + 1 == burst.info.beats;
+    if (beat.last != last && on_protocol_error) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "write burst at 0x%010llx len %u: wlast does not match the burst length, %s on beat %u of %u",
+                    static_cast<unsigned long long>(burst.info.address), burst.info.beats - 1,
+                    beat.last ? "high" : "low", burst.received + 1, burst.info.beats);
+      on_protocol_error(text);
+    }
+    const uint64_t address = burst.info.address + kBeatBytes * burst.received;
+    if (!burst.info.error || burst.info.response == 1) memory_->write_block(address, beat.data, kBeatBytes);
+    if (on_write_beat) on_write_beat(burst.info, burst.received, beat.data);
+    ++burst.received;
+    write_ahead_.pop_front();
+
+    if (last) {
+      burst.ready_cycle = cycle + config.write_latency +
+                          (config.latency_jitter ? random_() % config.latency_jitter : 0);
+      write_responses_[burst.info.id].push_back(burst);
+      write_data_.pop_front();
+    }
+  }
+}
+
 const AxiDrive& AxiMemory::drive(uint64_t cycle) {
   read_credit_ = std::min<int>(read_credit_ + config.read_bytes_per_cycle, kCreditLimit);
   write_credit_ = std::min<int>(write_credit_ + config.write_bytes_per_cycle, kCreditLimit);
 
   out_.arready = !chance(config.ready_stall_percent);
-  out_.awready = !chance(config.ready_stall_percent);
-  out_.wready = !write_data_.empty() && write_credit_ >= static_cast<int>(kBeatBytes) &&
-                !chance(config.ready_stall_percent);
+  out_.awready = !chance(config.ready_stall_percent) && !chance(config.aw_stall_percent);
+  const bool w_room = !write_data_.empty() || write_ahead_.size() < config.write_ahead_beats;
+  out_.wready = w_room && write_credit_ >= static_cast<int>(kBeatBytes) && !chance(config.ready_stall_percent);
 
   // A presented beat or response holds until it is taken
   if (read_current_ < 0) {
@@ -193,6 +232,7 @@ void AxiMemory::commit(const AxiSample& in, uint64_t cycle) {
     burst.info.address = in.awaddr;
     burst.info.beats = in.awlen + 1;
     burst.info.error = inject(in.awaddr, burst.info.beats, true, &burst.info.response) != 0;
+    burst.address_cycle = cycle;
     write_data_.push_back(burst);
     if (++writes_outstanding_ > kMaxWrites && on_protocol_error) {
       on_protocol_error("more than 16 writes outstanding");
@@ -200,25 +240,25 @@ void AxiMemory::commit(const AxiSample& in, uint64_t cycle) {
     if (on_write_request) on_write_request(burst.info);
   }
 
-  // WRITE DATA (only bursts whose address was accepted in an earlier cycle)
+  // WRITE DATA
+  // Every beat waits in order for an AW, taken on this edge or earlier, so the n-th W burst
+  // belongs to the n-th AW whichever channel was accepted first.
   if (in.wvalid && out_.wready) {
-    WriteBurst& burst = write_data_.front();
-    const uint64_t address = burst.info.address + kBeatBytes * burst.received;
     if (in.wstrb != 0xFFFFFFFFu && on_protocol_error) on_protocol_error("write strobes not all ones");
-    if (in.wlast != (burst.received + 1 == burst.info.beats) && on_protocol_error) {
-      on_protocol_error("wlast does not match the burst length");
-    }
-    if (!burst.info.error || burst.info.response == 1) memory_->write_block(address, in.wdata, kBeatBytes);
-    if (on_write_beat) on_write_beat(burst.info, burst.received, in.wdata);
-    ++burst.received;
+    WriteBeat beat{};
+    std::memcpy(beat.data, in.wdata, kBeatBytes);
+    beat.last = in.wlast;
+    beat.cycle = cycle;
+    write_ahead_.push_back(beat);
     write_credit_ -= kBeatBytes;
-    if (burst.received == burst.info.beats) {
-      burst.ready_cycle = cycle + config.write_latency +
-                          (config.latency_jitter ? random_() % config.latency_jitter : 0);
-      write_responses_[burst.info.id].push_back(burst);
-      write_data_.pop_front();
-    }
   }
+  bind_write_beats(cycle);
+
+  // WRITE ORDER COUNTS
+  ++write_order_.cycles;
+  write_order_.awready_low_cycles += !out_.awready;
+  write_order_.wready_low_cycles += !out_.wready;
+  write_order_.peak_held_beats = std::max(write_order_.peak_held_beats, held_write_beats());
 
   // WRITE RESPONSE
   if (out_.bvalid && in.bready) {

@@ -19,6 +19,8 @@ struct MemoryConfig {
   unsigned read_bytes_per_cycle = 32;  // bandwidth cap per direction
   unsigned write_bytes_per_cycle = 32;
   unsigned ready_stall_percent = 15;  // AR, AW and W ready held low
+  unsigned aw_stall_percent = 0;      // AW ready held low as well, so W runs ahead of its AW
+  unsigned write_ahead_beats = 16;    // W beats held without their AW, 0 for W only after AW
   unsigned valid_stall_percent = 10;  // R and B valid held back
   bool reorder = true;                // responses across IDs in any order
   bool interleave = true;             // read beats of different IDs interleaved
@@ -62,6 +64,19 @@ struct AxiSample {
   bool wlast;
 };
 
+// Write channel order since the last reset
+struct WriteOrderCounts {
+  uint64_t cycles = 0;
+  uint64_t awready_low_cycles = 0;
+  uint64_t wready_low_cycles = 0;
+  uint64_t bursts_with_address = 0;     // first W beat on the edge of its AW
+  uint64_t bursts_ahead_of_address = 0; // first W beat before its AW
+  uint64_t beats_ahead_of_address = 0;
+  uint64_t first_with_address_cycle = 0;
+  uint64_t first_ahead_cycle = 0;
+  unsigned peak_held_beats = 0;
+};
+
 struct WriteBurstInfo {
   uint64_t serial;
   unsigned id;
@@ -92,6 +107,9 @@ class AxiMemory {
 
   unsigned outstanding_reads() const { return reads_outstanding_; }
   unsigned outstanding_writes() const { return writes_outstanding_; }
+  unsigned held_write_beats() const { return static_cast<unsigned>(write_ahead_.size()); }
+  const WriteOrderCounts& write_order() const { return write_order_; }
+  void clear_write_order() { write_order_ = WriteOrderCounts{}; }
 
  private:
   struct ReadBurst {
@@ -108,6 +126,12 @@ class AxiMemory {
     WriteBurstInfo info;
     unsigned received;
     uint64_t ready_cycle;
+    uint64_t address_cycle;
+  };
+  struct WriteBeat {
+    uint8_t data[32];
+    bool last;
+    uint64_t cycle;
   };
 
   bool chance(unsigned percent) { return percent && random_() % 100 < percent; }
@@ -117,6 +141,7 @@ class AxiMemory {
                      unsigned burst, unsigned cache, unsigned prot);
   void choose_read(uint64_t cycle);
   void choose_write_response(uint64_t cycle);
+  void bind_write_beats(uint64_t cycle);
 
   SparseMemory* memory_;
   std::mt19937_64 random_;
@@ -128,6 +153,8 @@ class AxiMemory {
   int read_credit_ = 0;
 
   std::deque<WriteBurst> write_data_;                 // AW accepted, data pending
+  std::deque<WriteBeat> write_ahead_;                 // W accepted, AW pending
+  WriteOrderCounts write_order_;
   std::map<unsigned, std::deque<WriteBurst>> write_responses_;
   int write_current_ = -1;
   unsigned writes_outstanding_ = 0;
