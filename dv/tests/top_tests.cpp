@@ -1419,6 +1419,92 @@ void test_address_range(Harness& h) {
   h.check_counters();
 }
 
+// WRITE ORDER
+// Prints the write order counts, and fails on W beats left without an AW or held past the bound
+const WriteOrderCounts& report_write_order(Harness& h) {
+  const WriteOrderCounts& order = h.axi.write_order();
+  std::printf("  write order: %llu bursts with the first W beat on the edge of its AW (first at cycle %llu), "
+              "%llu bursts and %llu beats with W ahead of AW (first at cycle %llu), at most %u beats held, "
+              "AWREADY low in %llu and WREADY low in %llu of %llu cycles\n",
+              static_cast<unsigned long long>(order.bursts_with_address),
+              static_cast<unsigned long long>(order.first_with_address_cycle),
+              static_cast<unsigned long long>(order.bursts_ahead_of_address),
+              static_cast<unsigned long long>(order.beats_ahead_of_address),
+              static_cast<unsigned long long>(order.first_ahead_cycle), order.peak_held_beats,
+              static_cast<unsigned long long>(order.awready_low_cycles),
+              static_cast<unsigned long long>(order.wready_low_cycles),
+              static_cast<unsigned long long>(order.cycles));
+  if (h.axi.held_write_beats()) {
+    h.fail(std::to_string(h.axi.held_write_beats()) + " W beats accepted without an AW by the end");
+  }
+  if (order.peak_held_beats > h.axi.config.write_ahead_beats) {
+    h.fail("memory held " + std::to_string(order.peak_held_beats) + " W beats ahead, above its bound of " +
+           std::to_string(h.axi.config.write_ahead_beats));
+  }
+  return order;
+}
+
+// AWREADY and WREADY high in every cycle, so an AW and the first W beat of its burst can be taken
+// on one edge
+void test_write_same_edge(Harness& h) {
+  h.axi.config.ready_stall_percent = 0;
+  h.axi.config.aw_stall_percent = 0;
+  h.axi.clear_write_order();
+  start(h);
+  submit_shape(h, {1, 64, 32, 64, 64});
+  finish_jobs(h, 2'000'000);
+  expect_clean_errors(h, 0);
+  h.check_counters();
+  const WriteOrderCounts& order = report_write_order(h);
+  if (order.awready_low_cycles || order.wready_low_cycles) h.fail("AWREADY or WREADY was low in some cycle");
+  if (!order.bursts_with_address) h.fail("no AW was accepted on the edge of its first W beat");
+}
+
+// AWREADY low in most cycles and WREADY high in every cycle, so W beats are taken while their AW
+// waits. The DMA was seen to run at most 16 beats ahead, so a buffer of 32 never fills.
+void test_write_data_ahead(Harness& h) {
+  h.axi.config.ready_stall_percent = 0;
+  h.axi.config.aw_stall_percent = 80;
+  h.axi.config.write_ahead_beats = 32;
+  h.axi.clear_write_order();
+  start(h);
+  submit_shape(h, {1, 64, 32, 64, 64});
+  submit_shape(h, {2, 128, 64, 130, 100});
+  submit_shape(h, {3, 64, 128, 200, 70});
+  finish_jobs(h, 10'000'000);
+  expect_clean_errors(h, 0);
+  h.check_counters();
+  const WriteOrderCounts& order = report_write_order(h);
+  if (order.wready_low_cycles) h.fail("WREADY was low in some cycle");
+  if (!order.bursts_ahead_of_address) h.fail("no W burst started ahead of its AW");
+}
+
+// Random AWREADY and WREADY stalls, W buffers of 1 to 32 beats, latencies and bandwidth caps per job
+void test_write_order_random(Harness& h) {
+  h.axi.clear_write_order();
+  start(h, 3);
+  std::uniform_int_distribution<unsigned> length(64, 300);
+  for (int job = 0; job < 8; ++job) {
+    auto pick = [&](unsigned count) { return static_cast<unsigned>(h.random() % count); };
+    const int head_dim = pick(2) ? 128 : 64;
+    const Shape shape{1 + pick(3), head_dim, 32 << pick(3), length(h.random), length(h.random)};
+    h.axi.config.ready_stall_percent = pick(40);
+    h.axi.config.aw_stall_percent = pick(70);
+    h.axi.config.write_ahead_beats = 1 + pick(32);
+    h.axi.config.write_latency = 20 + pick(280);
+    h.axi.config.latency_jitter = pick(100);
+    h.axi.config.write_bytes_per_cycle = 8 << pick(3);
+    std::printf("  stalls %u%% on AR, AW and W, %u%% more on AW, W buffer of %u beats\n",
+                h.axi.config.ready_stall_percent, h.axi.config.aw_stall_percent, h.axi.config.write_ahead_beats);
+    submit_shape(h, shape, 1.0, pick(2) ? 2 * head_dim : 0);
+  }
+  finish_jobs(h, 40'000'000);
+  expect_clean_errors(h, 0);
+  h.check_counters();
+  const WriteOrderCounts& order = report_write_order(h);
+  if (!order.beats_ahead_of_address) h.fail("no W beat was accepted ahead of its AW");
+}
+
 // Lq = 32,768 against a short key length
 void test_long_query(Harness& h) {
   start(h);
@@ -1528,6 +1614,9 @@ const TestMap kTests = {
     {"reset_writes", test_reset_writes},
     {"address_wrap", test_address_wrap},
     {"address_range", test_address_range},
+    {"write_same_edge", test_write_same_edge},
+    {"write_data_ahead", test_write_data_ahead},
+    {"write_order_random", test_write_order_random},
     {"long_query", test_long_query},
     {"long_key", test_long_key},
     {"generator", test_generator},
