@@ -29,7 +29,8 @@ TOP_HEADERS := $(wildcard $(TOP_DV_DIR)/model/*.h $(TOP_DV_DIR)/tb/*.h $(TOP_DV_
 # rotation and V middles
 TOP_DENSE_TESTS := smoke shapes_d128 shapes_d64 corners cross_inf overflow multipass reorder_d64 errors threshold \
 	fence ring_halt record_errors record_burst reset lengths generator random_jobs \
-	registers ring_control bus_errors bus_exokay descriptor_fields scale_corners reset_writes address_wrap address_range
+	registers ring_control bus_errors bus_exokay descriptor_fields scale_corners reset_writes address_wrap address_range \
+	write_same_edge write_data_ahead write_order_random
 TOP_FEATURE_TESTS := window_tiles window_244 window_edges window_d64 window_mixed window_whole \
 	window_queued_hits window_reuse window_cover window_abort_misses \
 	int8_output int8_window \
@@ -100,6 +101,7 @@ $(PERF_SIM): $(TOP_DEPS)
 TOP_MINIMAL_SIM := $(TOP_BUILD)/obj_minimal/Vcit_top
 TOP_MINIMAL_FLISTS ?= -f $(TOP_ROOT)/rtl/cit_minimal.f -f $(TOP_ROOT)/rtl/checkers.f $(TOP_MONITOR)
 TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options_invalid registers descriptor_fields address_range \
+	write_same_edge write_data_ahead \
 	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing abort_job_end abort_handover_posts \
 	window_queued_hits window_reuse window_cover window_abort_misses \
 	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
