@@ -758,7 +758,7 @@ this RTL, and a figure beside it is from an earlier RTL.
 | mutants                        | every row killed, at most two  | 45 of 45 killed, none waived                       | ``make mutants``               |
 |                                | waived                         |                                                    |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| target 1, perf                 | at least 90%                   | 97.02%, 8,646,627 busy cycles, bit-exact, key sets | ``make perf``                  |
+| target 1, perf                 | at least 90%                   | 97.04%, 8,644,425 busy cycles, bit-exact, key sets | ``make perf``                  |
 |                                |                                | of all 32,768 query rows checked                   |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | one pass of target 1, one head | reported                       | 90.57%, 144,714 busy cycles                        | ``make perf-sim``, then        |
@@ -774,7 +774,7 @@ this RTL, and a figure beside it is from an earlier RTL.
 | target 2, perf_window, one     | as above                       | 89.52% and 1.0484 met, 1,206.1 cycles per KV tile  | ``CIT_PERF_HEADS=1 make perf`` |
 | head                           |                                | missed                                             |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| long_query and long_key        | bit-exact                      | both bit-exact, 489,795 and 1,054,222 cycles,      | ``make perf``                  |
+| long_query and long_key        | bit-exact                      | both bit-exact, 486,282 and 1,054,280 cycles,      | ``make perf``                  |
 |                                |                                | key sets of every query row checked                |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | target 3                       | at most 3% per head            | missed, 5.65% on the worst head                    | ``make error-bound``           |
@@ -830,7 +830,7 @@ Target 1
 ``perf`` runs 8 heads of 4,096 tokens at d = 128, so ``PERF_MAC`` must be
 33,554,432, exactly 8 heads x 8 passes x 4 cores x 64 tiles x 2,048 MAC cycles
 per tile, and the utilization is ``PERF_MAC / (4 x PERF_BUSY)``. The full run
-takes about an hour of simulation and reaches 97.02% (8,646,627 busy cycles).
+takes about 37 minutes of simulation and reaches 97.04% (8,644,425 busy cycles).
 It is bit-exact, and the key sets of all 32,768 query rows match. One pass
 alone (one head, 512 queries, 4,096 keys) takes 144,714 busy cycles (90.57%),
 because its start and drain are not hidden behind other passes.

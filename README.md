@@ -86,7 +86,7 @@ row is listed under Known issues.
 
 | item | requirement | result | make target |
 |---|---|---|---|
-| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.02% (8,646,627 busy cycles), bit-exact, key sets of all 32,768 query rows checked | `make perf` (perf) |
+| target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.04% (8,644,425 busy cycles), bit-exact, key sets of all 32,768 query rows checked | `make perf` (perf) |
 | one pass of target 1 (one head, 512 queries) | reported | 90.57% (144,714 busy cycles), bit-exact | `make perf-sim`, then `+test=perf` with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
 | target 2: windowed utilization, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128, 8 heads | at least 80% | 89.83% (18,676,862 busy cycles), bit-exact, key sets of 131,072 query rows checked | `make perf` (perf_window) |
 | target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | 1.0484 times the minimum (272,629,760 against 260,046,848) | `make perf` (perf_window) |
@@ -98,7 +98,7 @@ row is listed under Known issues.
 | top-level tests, default build | bit-exact | 60 tests, 59 pass bit-exact, abort_handover fails | `make test-top` |
 | top-level tests, minimal build | bit-exact | 26 tests pass bit-exact | `make test-top-minimal` |
 | window key sets, NumPy against the model | equal | 26 shapes equal | `make test-keysets` |
-| jobs with Lq = 32,768 and with Lk = 32,768 | bit-exact | both bit-exact, 489,795 and 1,054,222 cycles (489,674 and 1,054,101 busy), key sets of every query row checked | `make perf` (long_query, long_key) |
+| jobs with Lq = 32,768 and with Lk = 32,768 | bit-exact | both bit-exact, 486,282 and 1,054,280 cycles (486,161 and 1,054,159 busy), key sets of every query row checked | `make perf` (long_query, long_key) |
 | unit tests | self-checking | all pass | `make test` |
 | formal proofs | proved at small sizes | 24 of 24 pass, and the DMA write proof at its full 16 trackers | `make formal`, `make formal-dma_wr_full` |
 | mutants (deliberate test bugs) | every row killed, at most two waived | 45 rows, all killed, none waived | `make mutants` |
