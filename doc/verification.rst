@@ -761,7 +761,7 @@ this RTL, and a figure beside it is from an earlier RTL.
 | target 1, perf                 | at least 90%                   | 97.04%, 8,644,425 busy cycles, bit-exact, key sets | ``make perf``                  |
 |                                |                                | of all 32,768 query rows checked                   |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| one pass of target 1, one head | reported                       | 90.57%, 144,714 busy cycles                        | ``make perf-sim``, then        |
+| one pass of target 1, one head | reported                       | 90.53%, 144,780 busy cycles                        | ``make perf-sim``, then        |
 | and 512 queries                |                                |                                                    | ``+test=perf`` with            |
 |                                |                                |                                                    | ``CIT_PERF_HEADS=1             |
 |                                |                                |                                                    | CIT_PERF_QUERIES=512``         |
@@ -832,7 +832,7 @@ Target 1
 per tile, and the utilization is ``PERF_MAC / (4 x PERF_BUSY)``. The full run
 takes about 37 minutes of simulation and reaches 97.04% (8,644,425 busy cycles).
 It is bit-exact, and the key sets of all 32,768 query rows match. One pass
-alone (one head, 512 queries, 4,096 keys) takes 144,714 busy cycles (90.57%),
+alone (one head, 512 queries, 4,096 keys) takes 144,780 busy cycles (90.53%),
 because its start and drain are not hidden behind other passes.
 
 Target 2

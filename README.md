@@ -87,7 +87,7 @@ row is listed under Known issues.
 | item | requirement | result | make target |
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.04% (8,644,425 busy cycles), bit-exact, key sets of all 32,768 query rows checked | `make perf` (perf) |
-| one pass of target 1 (one head, 512 queries) | reported | 90.57% (144,714 busy cycles), bit-exact | `make perf-sim`, then `+test=perf` with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
+| one pass of target 1 (one head, 512 queries) | reported | 90.53% (144,780 busy cycles), bit-exact | `make perf-sim`, then `+test=perf` with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
 | target 2: windowed utilization, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128, 8 heads | at least 80% | 89.83% (18,676,862 busy cycles), bit-exact, key sets of 131,072 query rows checked | `make perf` (perf_window) |
 | target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | 1.0484 times the minimum (272,629,760 against 260,046,848) | `make perf` (perf_window) |
 | target 2 with one head | at least 80%, at most 1.15 times the minimum | 89.52% (2,342,683 busy cycles), 1.0484 times the minimum, bit-exact, key sets of 16,384 query rows checked | `CIT_PERF_HEADS=1 make perf` |
