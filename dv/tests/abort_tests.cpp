@@ -936,6 +936,204 @@ void test_abort_handover(Harness& h) {
   finish_test(h, jobs, 0);
 }
 
+// TAG REUSE
+// Quantizer items of a job taken before a cycle, the items of them done before it, and the job's tag
+struct ItemCounts {
+  unsigned taken = 0;
+  unsigned done = 0;
+  int tag = -1;
+};
+
+ItemCounts count_items(const Harness& h, const Job& job, uint64_t before) {
+  ItemCounts counts;
+  for (const QuantItem& item : h.stream_monitor.quant_items) {
+    if (item.job_sequence != job.sequence || item.accept_cycle >= before) continue;
+    ++counts.taken;
+    counts.done += item.done_cycle < before;
+    counts.tag = item.tag;
+  }
+  return counts;
+}
+
+// An aborted job's items as its drain left them, and whether a later job of its tag took an item of
+// the same kind and destination slot as one that never had its done
+struct ReuseCase {
+  unsigned done = 0;  // done by the cycle the drain bit rose
+  unsigned open = 0;  // never done
+  bool reused = false;
+};
+
+void print_items(const Harness& h, const Job& job, uint64_t drain_rise) {
+  for (const QuantItem& item : h.stream_monitor.quant_items) {
+    if (item.job_sequence != job.sequence) continue;
+    char done[48] = "no done";
+    if (item.done_cycle != UINT64_MAX) {
+      std::snprintf(done, sizeof done, "done at cycle %llu%s", static_cast<unsigned long long>(item.done_cycle),
+                    item.done_cycle > drain_rise ? " in the drain" : "");
+    }
+    std::printf("    tag %d %c item to slot %d, taken at cycle %llu, %s\n", item.tag, "QKV"[item.kind & 3],
+                item.dest_slot, static_cast<unsigned long long>(item.accept_cycle), done);
+  }
+}
+
+ReuseCase reuse_case(const Harness& h, const Job& job) {
+  ReuseCase result;
+  const DrainRecord* drain = drain_of_job(h, job);
+  if (!drain) return result;
+  const auto& items = h.stream_monitor.quant_items;
+  for (size_t index = 0; index < items.size(); ++index) {
+    const QuantItem& item = items[index];
+    if (item.job_sequence != job.sequence) continue;
+    const bool open = item.done_cycle == UINT64_MAX;
+    result.done += item.done_cycle <= drain->rise_cycle;
+    result.open += open;
+    for (size_t later = index + 1; open && later < items.size() && !result.reused; ++later) {
+      const QuantItem& next = items[later];
+      result.reused = next.job_sequence != UINT64_MAX && next.job_sequence > job.sequence && next.tag == item.tag &&
+                      next.kind == item.kind && next.dest_slot == item.dest_slot;
+    }
+  }
+  return result;
+}
+
+// A job still reads when it has reads outstanding or has taken no K item yet
+bool still_reading(const Harness& h, const Job& job) {
+  return job.pending_reads > 0 || find_item(h, job, kItemK, 0) < 0;
+}
+
+// Four dense jobs aborted while they read, one at a time, then a job that takes the first job's tag
+// again. The first is aborted at its first quantizer done with three more items taken, so its drain
+// leaves items without a done of the same kinds and slots as the new job's first items.
+void test_abort_tag_reuse(Harness& h) {
+  start(h, 1);
+  std::vector<Job*> jobs;
+  bool reading = true;
+
+  Job& first = submit_abortable(h, {1, 64, 64, 132, 65}, "to be aborted at its first quantizer done");
+  jobs.push_back(&first);
+  auto first_done = [&] {
+    const ItemCounts counts = count_items(h, first, h.cycle() + 1);
+    return (counts.taken >= 4 && counts.done >= 1) || first.done;
+  };
+  if (!h.wait_for(first_done, 2'000'000) || first.done) {
+    h.fail("the first job ended before four of its items were taken and one was done");
+  } else {
+    // The prompt write is taken at the next edge, well ahead of the next done
+    const ItemCounts counts = count_items(h, first, h.cycle() + 1);
+    std::printf("  abort ring index %u at cycle %llu, %llu cycles after the job's first read, %u of %u items done, "
+                "%u reads outstanding, %s\n",
+                first.ring_index, static_cast<unsigned long long>(h.cycle()),
+                static_cast<unsigned long long>(h.cycle() - first.first_data_read_cycle), counts.done, counts.taken,
+                first.pending_reads, find_item(h, first, kItemK, 0) < 0 ? "no K item taken" : "K items taken");
+    reading &= still_reading(h, first);
+    first.must_abort = true;
+    h.abort_prompt(first.ring_index);
+  }
+
+  const Shape middle[] = {{1, 128, 64, 256, 256}, {2, 64, 32, 128, 192}, {1, 128, 128, 192, 128}};
+  for (const Shape& shape : middle) {
+    Job& job = submit_abortable(h, shape, "to be aborted while it reads");
+    jobs.push_back(&job);
+    auto busy = [&] { return (count_items(h, job, h.cycle() + 1).taken >= 2 && job.pending_reads > 0) || job.done; };
+    if (!h.wait_for(busy, 2'000'000) || job.done) {
+      h.fail(job_name(job) + " ended before it had two items taken and reads outstanding");
+      continue;
+    }
+    reading &= still_reading(h, job);
+    abort_job(h, job);
+  }
+
+  Job& reuse = submit_abortable(h, {1, 128, 64, 64, 80}, "expected on the first job's tag");
+  jobs.push_back(&reuse);
+  finish_jobs(h, 2'000'000);
+
+  // The case was reached: four drains, the first with items done and open, and the fifth job on its tag
+  std::printf("  job tags:");
+  for (const Job* job : jobs) std::printf(" %d", count_items(h, *job, UINT64_MAX).tag);
+  std::printf("\n");
+  const DrainRecord* first_drain = drain_of_job(h, first);
+  const uint64_t rise = first_drain ? first_drain->rise_cycle : UINT64_MAX;
+  std::printf("  items of the first job, drain at cycle %llu:\n", static_cast<unsigned long long>(rise));
+  print_items(h, first, rise);
+  std::printf("  items of the job on the reused tag, first read at cycle %llu:\n",
+              static_cast<unsigned long long>(reuse.first_data_read_cycle));
+  print_items(h, reuse, UINT64_MAX);
+  const ReuseCase reached = reuse_case(h, first);
+  if (!reading) h.fail("an aborted job had all of its reads done at its abort");
+  for (size_t index = 0; index < 4; ++index) {
+    if (!drain_of_job(h, *jobs[index])) h.fail("no drain for the abort of " + job_name(*jobs[index]));
+  }
+  if (count_items(h, reuse, UINT64_MAX).tag != count_items(h, first, UINT64_MAX).tag) {
+    h.fail("the fifth job did not take the first job's tag");
+  }
+  if (!reached.done || !reached.open) {
+    h.fail("the first job's drain began with " + std::to_string(reached.done) + " items done and " +
+           std::to_string(reached.open) + " left without a done, expected some of each");
+  }
+  if (!reached.reused) h.fail("no item of the job on the reused tag has the kind and slot of an item left open");
+  finish_test(h, jobs, 0);
+}
+
+// Rounds of random dense jobs with random stalls, some of them aborted while they run, each abort
+// aimed at a random count of the job's quantizer dones. Tags go round in ring order, so every job
+// after the first four takes a tag that an aborted job may have left.
+void test_abort_tag_reuse_random(Harness& h) {
+  start(h, 3);
+  std::vector<Job*> jobs;
+  std::vector<Job*> aborted;
+  auto pick = [&](unsigned count) { return static_cast<unsigned>(h.random() % count); };
+  constexpr unsigned kRounds = 10;
+
+  for (unsigned round = 0; round < kRounds; ++round) {
+    h.axi.config.read_latency = 20 + pick(280);
+    h.axi.config.write_latency = 20 + pick(280);
+    h.axi.config.read_bytes_per_cycle = 8 << pick(3);
+    h.axi.config.ready_stall_percent = pick(30);
+    h.axi.config.valid_stall_percent = pick(30);
+    std::vector<Job*> targets;
+    const unsigned count = 2 + pick(3);
+    for (unsigned index = 0; index < count; ++index) {
+      const Shape shape{1 + pick(3), pick(2) ? 128 : 64, 32 << pick(3), 64 + pick(200), 64 + pick(260)};
+      const bool target = pick(3) != 0;
+      Job& job = submit_abortable(h, shape, target ? "to be aborted" : "");
+      jobs.push_back(&job);
+      if (target) targets.push_back(&job);
+    }
+
+    for (Job* target : targets) {
+      const unsigned dones = pick(4);
+      auto aim = [&] {
+        const ItemCounts counts = count_items(h, *target, h.cycle() + 1);
+        return (counts.done >= dones && counts.taken > counts.done) || target->done;
+      };
+      if (!h.wait_for(aim, 5'000'000) || target->done) continue;
+      h.run(pick(64));
+      if (target->done) continue;
+
+      // A job with reads outstanding or no output written cannot complete within the write
+      const bool must = target->pending_reads > 0 || target->bytes_written == 0;
+      const ItemCounts counts = count_items(h, *target, h.cycle() + 1);
+      std::printf("  %s: %u of %u items done\n", job_name(*target).c_str(), counts.done, counts.taken);
+      abort_job(h, *target, must);
+      aborted.push_back(target);
+    }
+  }
+  finish_jobs(h, 20'000'000);
+
+  unsigned drained = 0, reached = 0;
+  for (const Job* job : aborted) {
+    if (!drain_of_job(h, *job)) continue;
+    ++drained;
+    const ReuseCase result = reuse_case(h, *job);
+    reached += result.done && result.open && result.reused;
+  }
+  std::printf("  %zu aborts, %u drains, %u drains left items done and open and saw a later job of the tag repeat "
+              "an open item's kind and slot\n",
+              aborted.size(), drained, reached);
+  if (!reached) h.fail("no drain left an item open whose kind and slot a later job of the tag repeated");
+  finish_test(h, jobs, 0);
+}
+
 }  // namespace
 
 void add_abort_tests(TestMap& tests) {
@@ -954,6 +1152,8 @@ void add_abort_tests(TestMap& tests) {
   tests["abort_job_end"] = test_abort_job_end;
   tests["abort_handover"] = test_abort_handover;
   tests["abort_handover_posts"] = test_abort_handover_posts;
+  tests["abort_tag_reuse"] = test_abort_tag_reuse;
+  tests["abort_tag_reuse_random"] = test_abort_tag_reuse_random;
 }
 
 }  // namespace cit
