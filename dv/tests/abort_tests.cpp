@@ -955,11 +955,17 @@ ItemCounts count_items(const Harness& h, const Job& job, uint64_t before) {
   return counts;
 }
 
-// An aborted job's items as its drain left them, and whether a later job of its tag took an item of
-// the same kind and destination slot as one that never had its done
+// An aborted job's items as its drain left them. Items run in order, so the item that ran when the
+// drain began is the job's oldest item without a done, if it had landed and every older item of any
+// job was done by then or never. The quantizer abandons it and sends no done. The case is reached
+// when the next done after the drain is the first done of the next job on the tag, with the kind
+// and slot of the abandoned item.
 struct ReuseCase {
   unsigned done = 0;  // done by the cycle the drain bit rose
   unsigned open = 0;  // never done
+  const QuantItem* abandoned = nullptr;
+  const QuantItem* next_first = nullptr;  // first done of the next job on the tag
+  bool quiet = false;                     // no other job's done between the rise and it
   bool reused = false;
 };
 
@@ -980,19 +986,38 @@ ReuseCase reuse_case(const Harness& h, const Job& job) {
   ReuseCase result;
   const DrainRecord* drain = drain_of_job(h, job);
   if (!drain) return result;
+  const uint64_t rise = drain->rise_cycle;
   const auto& items = h.stream_monitor.quant_items;
-  for (size_t index = 0; index < items.size(); ++index) {
-    const QuantItem& item = items[index];
-    if (item.job_sequence != job.sequence) continue;
-    const bool open = item.done_cycle == UINT64_MAX;
-    result.done += item.done_cycle <= drain->rise_cycle;
-    result.open += open;
-    for (size_t later = index + 1; open && later < items.size() && !result.reused; ++later) {
-      const QuantItem& next = items[later];
-      result.reused = next.job_sequence != UINT64_MAX && next.job_sequence > job.sequence && next.tag == item.tag &&
-                      next.kind == item.kind && next.dest_slot == item.dest_slot;
+  int tag = -1;
+  bool blocked = false;  // an older item was still to be done at the rise
+  uint64_t next = UINT64_MAX;
+  for (const QuantItem& item : items) {
+    if (item.job_sequence == job.sequence) {
+      tag = item.tag;
+      result.done += item.done_cycle <= rise;
+      result.open += item.done_cycle == UINT64_MAX;
+      if (item.done_cycle == UINT64_MAX && !result.abandoned && !blocked && item.ready_cycle <= rise) {
+        result.abandoned = &item;
+      }
+    } else if (tag >= 0 && item.tag == tag && item.job_sequence != UINT64_MAX && item.job_sequence > job.sequence) {
+      next = std::min(next, item.job_sequence);
     }
+    blocked |= item.accept_cycle < rise && item.done_cycle > rise && item.done_cycle != UINT64_MAX;
+    blocked |= item.job_sequence == job.sequence && item.done_cycle == UINT64_MAX;
   }
+
+  for (const QuantItem& item : items) {
+    if (item.job_sequence != next || item.done_cycle == UINT64_MAX) continue;
+    if (!result.next_first || item.done_cycle < result.next_first->done_cycle) result.next_first = &item;
+  }
+  if (!result.next_first) return result;
+  result.quiet = true;
+  for (const QuantItem& item : items) {
+    result.quiet &= item.job_sequence == job.sequence || item.done_cycle <= rise ||
+                    item.done_cycle >= result.next_first->done_cycle;
+  }
+  result.reused = result.abandoned && result.quiet && result.abandoned->kind == result.next_first->kind &&
+                  result.abandoned->dest_slot == result.next_first->dest_slot;
   return result;
 }
 
@@ -1003,7 +1028,7 @@ bool still_reading(const Harness& h, const Job& job) {
 
 // Four dense jobs aborted while they read, one at a time, then a job that takes the first job's tag
 // again. The first is aborted at its first quantizer done with three more items taken, so its drain
-// leaves items without a done of the same kinds and slots as the new job's first items.
+// leaves items without a done, and the new job's first done has the kind and slot of one of them.
 void test_abort_tag_reuse(Harness& h) {
   start(h, 1);
   std::vector<Job*> jobs;
@@ -1066,23 +1091,33 @@ void test_abort_tag_reuse(Harness& h) {
   if (count_items(h, reuse, UINT64_MAX).tag != count_items(h, first, UINT64_MAX).tag) {
     h.fail("the fifth job did not take the first job's tag");
   }
-  if (!reached.done || !reached.open) {
+  if (!reached.done || !reached.abandoned) {
     h.fail("the first job's drain began with " + std::to_string(reached.done) + " items done and " +
-           std::to_string(reached.open) + " left without a done, expected some of each");
+           (reached.abandoned ? "one" : "none") + " running, expected both");
+  } else {
+    std::printf("  item abandoned by the drain: %c to slot %d, taken at cycle %llu\n", "QKV"[reached.abandoned->kind & 3],
+                reached.abandoned->dest_slot, static_cast<unsigned long long>(reached.abandoned->accept_cycle));
   }
-  if (!reached.reused) h.fail("no item of the job on the reused tag has the kind and slot of an item left open");
+  if (!reached.quiet) h.fail("another job's done came between the first job's drain and the first done on its tag");
+  if (!reached.reused) h.fail("the first done of the job on the reused tag differs from the abandoned item");
   finish_test(h, jobs, 0);
 }
 
-// Rounds of random dense jobs with random stalls, some of them aborted while they run, each abort
-// aimed at a random count of the job's quantizer dones. Tags go round in ring order, so every job
-// after the first four takes a tag that an aborted job may have left.
+// Rounds of random dense jobs with random stalls. Each round starts four jobs on an idle block, so
+// the tags come round, and aborts some of them while they run, the first after its first quantizer
+// done. In a mixed round each of the other three is aborted or not, after a random count of its
+// dones. In a quick round all three are aborted as soon as they have an item, before any done, so
+// the next done is that of a job on a drained tag. Once every drain has ended, one to four jobs
+// take those tags again, the first of them on an idle block, as the first job of the round was.
 void test_abort_tag_reuse_random(Harness& h) {
   start(h, 3);
   std::vector<Job*> jobs;
   std::vector<Job*> aborted;
   auto pick = [&](unsigned count) { return static_cast<unsigned>(h.random() % count); };
-  constexpr unsigned kRounds = 10;
+  auto random_shape = [&] {
+    return Shape{1 + pick(3), pick(2) ? 128 : 64, 32 << pick(3), 64 + pick(200), 64 + pick(260)};
+  };
+  constexpr unsigned kRounds = 8;
 
   for (unsigned round = 0; round < kRounds; ++round) {
     h.axi.config.read_latency = 20 + pick(280);
@@ -1090,25 +1125,28 @@ void test_abort_tag_reuse_random(Harness& h) {
     h.axi.config.read_bytes_per_cycle = 8 << pick(3);
     h.axi.config.ready_stall_percent = pick(30);
     h.axi.config.valid_stall_percent = pick(30);
-    std::vector<Job*> targets;
-    const unsigned count = 2 + pick(3);
-    for (unsigned index = 0; index < count; ++index) {
-      const Shape shape{1 + pick(3), pick(2) ? 128 : 64, 32 << pick(3), 64 + pick(200), 64 + pick(260)};
-      const bool target = pick(3) != 0;
-      Job& job = submit_abortable(h, shape, target ? "to be aborted" : "");
+    const bool quick = pick(2);
+    std::printf("  round %u, %s\n", round, quick ? "quick" : "mixed");
+    std::vector<std::pair<Job*, unsigned>> targets;  // job and the dones to wait for
+    for (unsigned index = 0; index < 4; ++index) {
+      const bool target = index == 0 || quick || pick(2);
+      Job& job = submit_abortable(h, random_shape(), target ? "to be aborted" : "");
       jobs.push_back(&job);
-      if (target) targets.push_back(&job);
+      if (target) targets.push_back({&job, index == 0 ? 1 : quick ? 0 : pick(4)});
     }
 
-    for (Job* target : targets) {
-      const unsigned dones = pick(4);
+    // Most aborts follow a done of the job by a few cycles, while the item behind it runs
+    for (auto [target, dones] : targets) {
       auto aim = [&] {
         const ItemCounts counts = count_items(h, *target, h.cycle() + 1);
         return (counts.done >= dones && counts.taken > counts.done) || target->done;
       };
-      if (!h.wait_for(aim, 5'000'000) || target->done) continue;
-      h.run(pick(64));
-      if (target->done) continue;
+      h.wait_for(aim, 5'000'000);
+      if (!target->done) h.run(quick || pick(4) ? pick(16) : pick(400));
+      if (target->done) {
+        std::printf("  %s ended before its abort, aimed after %u dones\n", job_name(*target).c_str(), dones);
+        continue;
+      }
 
       // A job with reads outstanding or no output written cannot complete within the write
       const bool must = target->pending_reads > 0 || target->bytes_written == 0;
@@ -1117,20 +1155,25 @@ void test_abort_tag_reuse_random(Harness& h) {
       abort_job(h, *target, must);
       aborted.push_back(target);
     }
-  }
-  finish_jobs(h, 20'000'000);
+    finish_jobs(h, 20'000'000);
 
-  unsigned drained = 0, reached = 0;
+    const unsigned count = 1 + pick(4);
+    for (unsigned index = 0; index < count; ++index) jobs.push_back(&submit_abortable(h, random_shape(), "on a drained tag"));
+    finish_jobs(h, 20'000'000);
+  }
+
+  unsigned drained = 0, abandoned = 0, reached = 0;
   for (const Job* job : aborted) {
     if (!drain_of_job(h, *job)) continue;
     ++drained;
     const ReuseCase result = reuse_case(h, *job);
-    reached += result.done && result.open && result.reused;
+    abandoned += result.abandoned != nullptr;
+    reached += result.reused;
   }
-  std::printf("  %zu aborts, %u drains, %u drains left items done and open and saw a later job of the tag repeat "
-              "an open item's kind and slot\n",
-              aborted.size(), drained, reached);
-  if (!reached) h.fail("no drain left an item open whose kind and slot a later job of the tag repeated");
+  std::printf("  %zu aborts, %u drains, %u abandoned a running item, %u of those with the next done the first of a "
+              "job on the tag and of that item's kind and slot\n",
+              aborted.size(), drained, abandoned, reached);
+  if (!reached) h.fail("no drain had its next done from a job on the tag with the abandoned item's kind and slot");
   finish_test(h, jobs, 0);
 }
 
