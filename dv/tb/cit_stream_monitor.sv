@@ -72,7 +72,8 @@ module cit_stream_monitor
 
   import "DPI-C" function void cit_monitor_done(
     input int kind,
-    input int dest_slot
+    input int dest_slot,
+    input int tag
   );
 
   import "DPI-C" function void cit_monitor_land(input int addr);
@@ -191,7 +192,7 @@ module cit_stream_monitor
                          int'(rd_req.dest_slot), int'(rd_req.dest_word_offset));
       end
       if (land_valid) cit_monitor_land(int'(land.addr));
-      if (done_valid) cit_monitor_done(int'(done.kind), int'(done.dest_slot));
+      if (done_valid) cit_monitor_done(int'(done.kind), int'(done.dest_slot), int'(done.tag));
 
       // A post's count is raised before its pushes, so adds go ahead of the posts of the same cycle
       if (slot_valid && slot_ready && slot_op.op == SLOT_OP_ADD) begin

@@ -77,6 +77,7 @@ void StreamMonitor::reset() {
   quant_by_stage_.clear();
   quant_items.clear();
   quant_open_ = 0;
+  for (auto& items : drained_items_) items.clear();
 }
 
 // JOBS
@@ -85,6 +86,7 @@ void StreamMonitor::on_job(int tag, bool windowed, bool d128, unsigned heads, ui
   (void)int8_out;
   check_drain(tag, "job");
   tag_free_[tag & 3] = false;
+  last_add_[tag & 3] = UINT64_MAX;
   auto bound = std::make_shared<Bound>();
   bound->tag = tag;
   bound->windowed = windowed;
@@ -162,6 +164,10 @@ void StreamMonitor::on_work(int tag, int kind, bool d128, int stage_slot, unsign
   work.dest_upper = dest_upper;
   work.bound = by_tag_[tag & 3];
   if (work.bound && work.bound->job) work.content.job_sequence = work.bound->job->sequence;
+
+  // An item offered before its tag's drain and taken in it is dropped like the items queued then
+  const bool draining = drain_of(tag) != nullptr;
+  work.drained = draining;
   works_[stage_slot].push_back(std::move(work));
   match(stage_slot);
 
@@ -174,7 +180,9 @@ void StreamMonitor::on_work(int tag, int kind, bool d128, int stage_slot, unsign
   item.stage_slot = stage_slot;
   if (by_tag_[tag & 3] && by_tag_[tag & 3]->job) item.job_sequence = by_tag_[tag & 3]->job->sequence;
   if (stage_beats == 0) item.ready_cycle = cycle();
+  item.drained = draining;
   quant_items.push_back(item);
+  if (draining) drained_items_[tag & 3].push_back(quant_items.size() - 1);
   if (stage_beats) quant_by_stage_[stage_slot].push_back(quant_items.size() - 1);
 }
 
@@ -320,21 +328,43 @@ void StreamMonitor::on_land(unsigned address) {
   }
 }
 
-void StreamMonitor::on_done(int kind, int dest_slot) {
+// Done messages leave in work order, so each goes to the oldest item without one. An item of a
+// draining tag is passed over, because the quantizer sends it a done only if the done raced the
+// rise. Once that drain has ended the item can have no done, and it is no longer matched, so a
+// later job on the same tag, kind and slot never takes its place.
+void StreamMonitor::on_done(int kind, int dest_slot, int tag) {
   auto open = [](const QuantItem& item) { return item.done_cycle == UINT64_MAX && !item.drained; };
+  auto same = [&](const QuantItem& item) { return item.kind == kind && item.dest_slot == dest_slot && item.tag == tag; };
   while (quant_open_ < quant_items.size() && !open(quant_items[quant_open_])) ++quant_open_;
-  // Items of a drained tag send no done, and their destination slot can be granted again, so a done
-  // goes to a live item first and to a drained one only when it raced the drain
-  for (bool drained : {false, true}) {
-    for (size_t index = drained ? 0 : quant_open_; index < quant_items.size(); ++index) {
-      QuantItem& item = quant_items[index];
-      if (item.done_cycle == UINT64_MAX && item.drained == drained && item.kind == kind && item.dest_slot == dest_slot) {
-        item.done_cycle = cycle();
-        return;
-      }
+  if (quant_open_ < quant_items.size() && same(quant_items[quant_open_])) {
+    quant_items[quant_open_].done_cycle = cycle();
+    return;
+  }
+  for (size_t index : drained_items_[tag & 3]) {
+    QuantItem& item = quant_items[index];
+    if (item.done_cycle == UINT64_MAX && same(item)) {
+      item.done_cycle = cycle();
+      return;
     }
   }
-  error(nullptr, "quantizer done without a matching work item");
+
+  char text[200];
+  for (size_t index = quant_open_ + 1; index < quant_items.size(); ++index) {
+    QuantItem& item = quant_items[index];
+    if (!open(item) || !same(item)) continue;
+    item.done_cycle = cycle();
+    const QuantItem& oldest = quant_items[quant_open_];
+    std::snprintf(text, sizeof text,
+                  "quantizer done of tag %d, %c to slot %d, out of work order: the item of tag %d, %c to slot %d "
+                  "taken at cycle %llu has no done",
+                  tag, "QKV"[kind & 3], dest_slot, oldest.tag, "QKV"[oldest.kind & 3], oldest.dest_slot,
+                  static_cast<unsigned long long>(oldest.accept_cycle));
+    error(nullptr, text);
+    return;
+  }
+  std::snprintf(text, sizeof text, "quantizer done of tag %d, %c to slot %d, without a matching work item", tag,
+                "QKV"[kind & 3], dest_slot);
+  error(nullptr, text);
 }
 
 // POSTS
@@ -376,6 +406,15 @@ void StreamMonitor::on_post(int core, int kind, int tag, int slot, int gen, bool
     }
     block.half[0] = found->second[0];
     block.half[1] = found->second[1];
+
+    // A Q slot keeps the rows of its last item, so a half posted without one of this job is stale
+    const Bound* owner = block.bound.get();
+    for (unsigned half = 0; half < 2 && owner && owner->job; ++half) {
+      if (((qhalf_valid >> half) & 1) && block.half[half].job_sequence != owner->job->sequence) {
+        error(block.bound.get(), "query half " + std::to_string(half) + " of tag " + std::to_string(tag) +
+                                     " posted from Q slot " + std::to_string(slot) + " holds the rows of another job");
+      }
+    }
     return;
   }
   if (kind != kPostKvTile) return;
@@ -484,9 +523,12 @@ void StreamMonitor::on_drain(unsigned tags, unsigned settled) {
         for (auto& [slot, works] : works_) {
           for (PendingWork& work : works) work.drained |= work.tag == static_cast<int>(tag);
         }
+        drained_items_[tag].clear();
         for (size_t index = quant_open_; index < quant_items.size(); ++index) {
           QuantItem& item = quant_items[index];
-          item.drained |= item.tag == static_cast<int>(tag) && item.done_cycle == UINT64_MAX;
+          if (item.drained || item.tag != static_cast<int>(tag) || item.done_cycle != UINT64_MAX) continue;
+          item.drained = true;
+          drained_items_[tag].push_back(index);
         }
       }
       drained_tags_seen |= 1u << tag;
@@ -508,6 +550,7 @@ void StreamMonitor::on_drain(unsigned tags, unsigned settled) {
       }
       drain_since_[tag] = UINT64_MAX;
       drain_counts_[tag].clear();
+      drained_items_[tag].clear();
     }
   }
 }
@@ -786,8 +829,8 @@ void cit_monitor_work(int tag, int kind, int head_dim_128, int stage_slot, int s
   }
 }
 
-void cit_monitor_done(int kind, int dest_slot) {
-  if (cit::g_monitor) cit::g_monitor->on_done(kind, dest_slot);
+void cit_monitor_done(int kind, int dest_slot, int tag) {
+  if (cit::g_monitor) cit::g_monitor->on_done(kind, dest_slot, tag);
 }
 
 void cit_monitor_land(int addr) {

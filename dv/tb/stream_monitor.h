@@ -88,7 +88,7 @@ class StreamMonitor {
                unsigned dest_word_offset);
   void on_work(int tag, int kind, bool d128, int stage_slot, unsigned stage_beats, uint64_t row_valid,
                unsigned half_valid, int dest_slot, bool dest_upper);
-  void on_done(int kind, int dest_slot);
+  void on_done(int kind, int dest_slot, int tag);
   void on_land(unsigned address);
   void on_slot_add(int slot, int gen, unsigned count, unsigned waited);
   void on_slot_release(int slot, int gen);
@@ -224,6 +224,7 @@ class StreamMonitor {
   unsigned settled_ = 0;      // stmu_cmd_drained
   std::map<int, std::deque<size_t>> quant_by_stage_;  // items waiting for beats
   size_t quant_open_ = 0;                             // first item without its done
+  std::vector<size_t> drained_items_[4];              // items of the tag's current drain
   unsigned messages_ = 0;
 };
 
