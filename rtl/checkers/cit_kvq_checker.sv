@@ -250,32 +250,21 @@ module cit_kvq_checker
   else $error("two V items between their first read and the end of the corner turn");
 
   // ONE DONE PER WORK, IN ORDER
-  // Work of a tag that has been drained may end without a done.
-  typedef struct packed {
-    logic [7:0] drains;  // drains of the tag seen before the work arrived
-    job_tag_t   tag;
-    kvq_done_t  done;
-  } expected_t;
-
-  expected_t expected_q[$];
-  logic [NUM_JOB_TAGS-1:0][7:0] drains_q;
+  // A done may still race the rise of its tag's drain, so while the tag drains its entries are
+  // passed over only when they differ from the done. When the drain ends, every entry of the tag
+  // is deleted, because none of them can produce a done any more and the next job of the tag may
+  // repeat their kind and slot.
+  kvq_done_t expected_q[$];
   logic [NUM_JOB_TAGS-1:0] drain_prev_q;
+  logic [NUM_JOB_TAGS-1:0] drain_ended;
 
-  function automatic logic droppable(job_tag_t tag, logic [7:0] drains);
-    return cmd_unit_drain[tag] || (drains_q[tag] != drains);
-  endfunction
+  assign drain_ended = drain_prev_q & ~cmd_unit_drain;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drains_q <= '0;
       drain_prev_q <= '0;
     end else begin
       drain_prev_q <= cmd_unit_drain;
-      for (int t = 0; t < NUM_JOB_TAGS; t++) begin
-        if (cmd_unit_drain[t] && !drain_prev_q[t]) begin
-          drains_q[t] <= drains_q[t] + 1'b1;
-        end
-      end
     end
   end
 
@@ -283,10 +272,19 @@ module cit_kvq_checker
     if (!rst_n) begin
       expected_q.delete();
     end else begin
+      // Entries of ended drains
+      if (drain_ended != '0) begin
+        for (int index = expected_q.size() - 1; index >= 0; index--) begin
+          if (drain_ended[expected_q[index].tag]) begin
+            expected_q.delete(index);
+          end
+        end
+      end
+
+      // Match the done
       if (kvq_stmu_done_valid) begin
-        while (expected_q.size() != 0 && droppable(
-            expected_q[0].tag, expected_q[0].drains
-        ) && expected_q[0].done != kvq_stmu_done) begin
+        while (expected_q.size() != 0 && cmd_unit_drain[expected_q[0].tag] &&
+               expected_q[0] != kvq_stmu_done) begin
           void'(expected_q.pop_front());
         end
         a_done_expected :
@@ -294,19 +292,16 @@ module cit_kvq_checker
         else $error("done without an open work item");
         if (expected_q.size() != 0) begin
           a_done_order :
-          assert (expected_q[0].done == kvq_stmu_done)
+          assert (expected_q[0] == kvq_stmu_done)
           else $error("done out of work order");
           void'(expected_q.pop_front());
         end
       end
+
+      // Record the work
       if (stmu_kvq_work_valid && kvq_stmu_work_ready) begin
-        expected_q.push_back('{drains: drains_q[stmu_kvq_work.tag], tag: stmu_kvq_work.tag,
-                             done: '{
-                                 tag: stmu_kvq_work.tag,
-                                 kind: stmu_kvq_work.kind,
-                                 dest_slot: stmu_kvq_work.dest_slot
-                             }
-                             });
+        expected_q.push_back('{tag: stmu_kvq_work.tag, kind: stmu_kvq_work.kind,
+                             dest_slot: stmu_kvq_work.dest_slot});
       end
     end
   end

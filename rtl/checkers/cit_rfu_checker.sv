@@ -118,6 +118,9 @@ module cit_rfu_checker
     r_done_valid && !rescale_nan_max_q[RFE_LATENCY-1] && fp32_lt(r_done_value, FP32_ONE));
 
   // TAG MATCH: a PV beat reads a rescale word written by its own tile's QK
+  // A drain can drop the PV pass of a tile whose QK has written its words, which then stay marked
+  // until the tile tag comes back. The first QK result of the row group clears its word, so the
+  // tile that reuses the tag finds only the words its own QK writes.
   logic [R_WORDS-1:0] r_written_q;
   logic [$clog2(R_WORDS)-1:0] pv_word;
 
@@ -127,7 +130,7 @@ module cit_rfu_checker
     if (!rst_n) begin
       r_written_q <= '0;
     end else begin
-      if (pv_beat && side.last_beat) begin
+      if ((pv_beat && side.last_beat) || (qk_beat && (side.index == '0))) begin
         r_written_q[pv_word] <= 1'b0;
       end
       if (r_write) begin

@@ -162,15 +162,30 @@ module cit_stmu_checker
   endfunction
 
   // WORK BEFORE READS
-  // A read must land in a staging slot whose work went out and still expects beats.
+  // A read must land in a staging slot whose work went out and still expects beats. A drain can
+  // leave a slot open with beats that are never read, so the slot is closed when the drain of its
+  // work's tag ends, and a later read on it must again follow a work item of its own.
   logic [NUM_STAGE_SLOTS-1:0] stage_open_q;
   logic [NUM_STAGE_SLOTS-1:0][10:0] stage_beats_q;
+  job_tag_t [NUM_STAGE_SLOTS-1:0] stage_tag_q;
+  logic [NUM_JOB_TAGS-1:0] drain_prev_q;
+  logic [NUM_JOB_TAGS-1:0] drain_ended;
+
+  assign drain_ended = drain_prev_q & ~cmd_unit_drain;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_open_q  <= '0;
       stage_beats_q <= '0;
+      stage_tag_q   <= '0;
+      drain_prev_q  <= '0;
     end else begin
+      drain_prev_q <= cmd_unit_drain;
+      for (int slot = 0; slot < NUM_STAGE_SLOTS; slot++) begin
+        if (drain_ended[stage_tag_q[slot]]) begin
+          stage_open_q[slot] <= 1'b0;
+        end
+      end
       if (stmu_dma_rd_valid && dma_stmu_rd_ready) begin
         automatic int slot = int'(stmu_dma_rd_req.dest_slot);
         automatic
@@ -276,6 +291,7 @@ module cit_stmu_checker
           (int'(stmu_kvq_work.stage_slot) < NUM_STAGE_SLOTS)) begin
         stage_open_q[2'(stmu_kvq_work.stage_slot)]  <= stmu_kvq_work.stage_beats != '0;
         stage_beats_q[2'(stmu_kvq_work.stage_slot)] <= 11'(stmu_kvq_work.stage_beats);
+        stage_tag_q[2'(stmu_kvq_work.stage_slot)]   <= stmu_kvq_work.tag;
       end
     end
   end
