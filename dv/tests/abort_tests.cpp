@@ -957,9 +957,9 @@ ItemCounts count_items(const Harness& h, const Job& job, uint64_t before) {
 
 // An aborted job's items as its drain left them. Items run in order, so the item that ran when the
 // drain began is the job's oldest item without a done, if it had landed and every older item of any
-// job was done by then or never. The quantizer abandons it and sends no done. The case is reached
-// when the next done after the drain is the first done of the next job on the tag, with the kind
-// and slot of the abandoned item.
+// job was done by then or never. The quantizer finishes or abandons that item, and one that never
+// has its done was abandoned. The case is reached when the next done after the drain is the first
+// done of the next job on the tag, with the kind and slot of the abandoned item.
 struct ReuseCase {
   unsigned done = 0;  // done by the cycle the drain bit rose
   unsigned open = 0;  // never done
@@ -1028,7 +1028,7 @@ bool still_reading(const Harness& h, const Job& job) {
 
 // Four dense jobs aborted while they read, one at a time, then a job that takes the first job's tag
 // again. The first is aborted at its first quantizer done with three more items taken, so its drain
-// leaves items without a done, and the new job's first done has the kind and slot of one of them.
+// abandons the item behind that done, and the new job's first done has the kind and slot of it.
 void test_abort_tag_reuse(Harness& h) {
   start(h, 1);
   std::vector<Job*> jobs;
@@ -1043,7 +1043,7 @@ void test_abort_tag_reuse(Harness& h) {
   if (!h.wait_for(first_done, 2'000'000) || first.done) {
     h.fail("the first job ended before four of its items were taken and one was done");
   } else {
-    // The prompt write is taken at the next edge, well ahead of the next done
+    // The prompt write is taken at the next edge, so the drain rises a few cycles after the done
     const ItemCounts counts = count_items(h, first, h.cycle() + 1);
     std::printf("  abort ring index %u at cycle %llu, %llu cycles after the job's first read, %u of %u items done, "
                 "%u reads outstanding, %s\n",
@@ -1072,7 +1072,8 @@ void test_abort_tag_reuse(Harness& h) {
   jobs.push_back(&reuse);
   finish_jobs(h, 2'000'000);
 
-  // The case was reached: four drains, the first with items done and open, and the fifth job on its tag
+  // The case: four drains, the first after a done with the next item abandoned, and the fifth job's
+  // first done on the same tag, with that item's kind and slot, as the next done after the drain
   std::printf("  job tags:");
   for (const Job* job : jobs) std::printf(" %d", count_items(h, *job, UINT64_MAX).tag);
   std::printf("\n");
