@@ -36,7 +36,8 @@ TOP_FEATURE_TESTS := window_tiles window_244 window_edges window_d64 window_mixe
 	int8_output int8_window \
 	abort_inflight abort_queue abort_start abort_race abort_fence abort_reset abort_window abort_edges \
 	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing abort_job_end abort_handover \
-	abort_handover_posts rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
+	abort_handover_posts abort_tag_reuse abort_tag_reuse_random rotation_outliers vmid_skew vmid_partial rotation_d64_odd \
+	nonfinite_flags rotation_zero
 TOP_CI_TESTS ?= $(TOP_DENSE_TESTS) $(TOP_FEATURE_TESTS)
 
 # Tests listed in the README's Known issues. They run in CI and their result is printed, but
@@ -103,6 +104,7 @@ TOP_MINIMAL_FLISTS ?= -f $(TOP_ROOT)/rtl/cit_minimal.f -f $(TOP_ROOT)/rtl/checke
 TOP_MINIMAL_TESTS ?= smoke shapes_d64 corners errors threshold multipass options_invalid registers descriptor_fields address_range \
 	write_same_edge write_data_ahead \
 	abort_quantizing abort_quantizing_d64 abort_half_landed abort_landing abort_job_end abort_handover_posts \
+	abort_tag_reuse abort_tag_reuse_random \
 	window_queued_hits window_reuse window_cover window_abort_misses \
 	rotation_outliers vmid_skew vmid_partial rotation_d64_odd nonfinite_flags rotation_zero
 

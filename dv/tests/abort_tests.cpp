@@ -857,6 +857,9 @@ void test_abort_job_end(Harness& h) {
 void test_abort_handover_posts(Harness& h) {
   start_sweep(h, 120);
   quiet_ports(h);
+  // The aims are cycles predicted from a reference run, and W beats taken ahead of their AW move
+  // the hand-over by a few cycles from run to run, so this test keeps W behind its AW.
+  h.axi.config.write_ahead_beats = 0;
   std::vector<Job*> jobs;
   HandoverAim aim;
   aim.shape = {1, 64, 32, 128, 512};
