@@ -48,7 +48,8 @@ The testbench is a C++ harness around the Verilated ``cit_top``
 |                    | ``rready`` stalls                                                                                        |
 +--------------------+----------------------------------------------------------------------------------------------------------+
 | AXI4 memory        | sparse 40-bit memory, read and write latency (200 cycles by default) plus random jitter, a bandwidth cap |
-|                    | per direction, random ready stalls on AR, AW and W, random gaps on R and B, read responses out of order  |
+|                    | per direction, W beats taken with or ahead of their AW (up to 16 held by default) and bound in order to  |
+|                    | the AWs, random ready stalls on AR, AW and W, random gaps on R and B, read responses out of order        |
 |                    | across IDs with beat interleaving, SLVERR, DECERR or EXOKAY injection by address range and count, on a   |
 |                    | whole burst or on single read beats                                                                      |
 +--------------------+----------------------------------------------------------------------------------------------------------+
@@ -222,214 +223,235 @@ Tests
 Each test is one simulation with a fixed seed (``+seed``, default 1), random
 initial state (``+verilator+rand+reset+2``) and stalls on every channel.
 
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| Test                 | Stimulus                                                                             | Cover points                                               |
-+======================+======================================================================================+============================================================+
-| smoke                | ID, BUILD, STATUS, ZERO_THRESHOLD, unmapped offsets, byte strobes, two jobs held     | register reset values, strobes, W1C, enable, irq, counters |
-|                      | back by CTRL.enable, W1C of IRQ_STATUS                                               |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| shapes_d128          | eight d = 128 jobs in one ring, g = 32, 64 and 128, Lq and Lk from 64 to 1,000, 1 to | partial query blocks, masked last tiles, one to several    |
-|                      | 3 heads                                                                              | passes                                                     |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| shapes_d64           | six d = 64 jobs in a ring of four entries, odd head counts, 64 heads, padded token   | odd last head pair, 64 heads, token stride above 2d, ring  |
-|                      | stride                                                                               | wrap                                                       |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| lengths              | Lq and Lk independent from 64 to 4,096                                               | 64 tiles per block, 32 blocks per unit                     |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| corners              | all-equal and all-zero groups, zero rows, BF16 subnormals, a row max that jumps in   | scale 0, equal codes, subnormal inputs, max jump, r per    |
-|                      | the last tile, d = 64 heads whose maxima move differently (g = 32, 64, 128)          | head half                                                  |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| cross_inf            | a job with Inf and values of 1e30 in its last K and V tile, then cross-attention     | non-finite flag and ERR_STATUS[4], no stale staging data,  |
-|                      | with Lk = 226 whose memory past key 226 holds Inf                                    | no fetch past the tensor end                               |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| overflow             | as cross_inf with values near the FP32 maximum, so scores overflow                   | scores and PV terms at infinity, NaN row maximum           |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| multipass            | Lk = 226 and 130 with Lq of 640 to 1,536                                             | blocks ending every 3 to 4 tiles across passes             |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| reorder_d64          | d = 64 jobs with latency jitter of 400 cycles and a bandwidth cap of 8 bytes per     | responses of the two requests of a d = 64 tile out of      |
-|                      | cycle                                                                                | order                                                      |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| errors               | twelve invalid descriptors (one per rule) between valid jobs, then SLVERR on one K   | status invalid, ring continues, status bus error, ring     |
-|                      | burst                                                                                | continues                                                  |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| threshold            | ZERO_THRESHOLD 0, 2^-6, 2^-9 and 2^-11 between jobs                                  | detector off and on                                        |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| random_jobs          | ten jobs with random d, g, heads, lengths up to 400, padded strides, softmax scales  | softmax scale field, fences, bandwidth caps, no read       |
-|                      | and fences, and random memory latency, caps and stalls per job                       | interleaving                                               |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| fence                | a fenced job whose Q is the output of the job before it                              | fence ordering                                             |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| ring_halt            | SLVERR on a descriptor fetch, restart, SLVERR on a record write, restart             | halt, RING_HEAD, FAILED_RECORD and its per- tag entry,     |
-|                      |                                                                                      | FAILED_JOB_ID, resume                                      |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| record_errors        | two jobs in flight whose completion writes both fail, then restart                   | one failed-record entry per job tag, none lost, resume     |
-|                      |                                                                                      | after the halt                                             |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| record_burst         | six invalid descriptors behind one doorbell at a write latency of 400 cycles, then a | several records waiting for their write responses at once  |
-|                      | valid job                                                                            |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| reset                | reset with reads in flight, a read from the first cycle after reset, a write from    | outputs low in reset, first access, register reset, clean  |
-|                      | the first cycle after a second reset, then two jobs                                  | job after reset                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| generator            | heads 0 and 1 of the d = 64 video-like error-bound inputs (1,536 tokens, g = 32)     | RTL bit-exact on the error-bound inputs                    |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_tiles         | windowed jobs of (1,8,8), (2,4,8), (4,4,4), (8,8,1) and (64,1,1) tiles, windows of 1 | tile shape families, windows of 1 and 8 tiles, partial     |
-|                      | to 8 tiles, group shapes                                                             | tiles, key sets                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_244           | window (2,4,4) of (4,4,4) tiles on a grid of 2x4x5 tiles, group from the model's     | Sliding and Edge tiles, clamping, model's best member      |
-|                      | best member                                                                          |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_edges         | partial tiles in every dimension, grids smaller than the window, two heads           | center-shift clamping, N < w, (1,1,64) tiles               |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_d64           | d = 64 with three heads, g = 32, 64 and 128                                          | odd last head pair in windowed mode                        |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_mixed         | windowed and dense jobs with fences in a ring of eight, latency, jitter, bandwidth   | mode changes between jobs, fences, stalls                  |
-|                      | caps and stalls                                                                      |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_whole         | a window of (8,8,8) over 32 tiles of (4,4,4), two more than the KV slots, under a    | residency and eviction with every tile in use;             |
-|                      | job watchdog                                                                         | ``CIT_WHOLE_GRID=1`` runs 32x32x32                         |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_queued_hits   | lines of (1,8,8) tiles along T, windows of 2 and 3 tiles with groups of 8 query      | hit on a tile whose earlier posts are queued               |
-|                      | tiles and of 5 and 6 tiles with groups of 4, d = 128 and d = 64 with two heads (both |                                                            |
-|                      | builds)                                                                              |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_reuse         | 3x3x6 tiles of (4,4,4), window (2,2,2), group from the model's best member (both     | every KV slot held or unread (the reserve taken), evicted  |
-|                      | builds)                                                                              | tiles visited and fetched again                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_cover         | windows of (8,8,8) over 2x2x4 tiles of (4,4,4) with a half tile in T, and over 3x1x2 | every visit after the first group a hit                    |
-|                      | tiles of (2,8,4) at d = 64 with two heads (both builds)                              |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| window_abort_misses  | two aborts of a windowed job of 3x3x6 tiles with KV items in the quantizer and reads | drain with misses in flight, once with misses that evict,  |
-|                      | outstanding, one while the residency fills and one once a tile has been fetched      | next windowed and dense jobs bit-exact                     |
-|                      | again, read latency 250 (both builds)                                                |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| int8_output          | INT8 rows at d = 64 (odd heads) and 128, every group size, all-zero rows, one large  | codes, scales and zero padding, zero rows, large values,   |
-|                      | lane, partial blocks, a padded token stride, BF16 jobs between them                  | bytes between rows untouched                               |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| int8_window          | windowed jobs with INT8 output beside a windowed BF16 job                            | INT8 rows of packed tile rows                              |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_inflight       | abort with reads and writes in flight under latency and stalls, then abort once      | drain with traffic, abort in the last tile, next jobs      |
-|                      | every query half has its last tile and nothing is left to fetch                      | bit-exact                                                  |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_queue          | three queued jobs (one invalid) aborted before any is fetched, an index past the     | status 3 without data, ignored indices, the pending bit    |
-|                      | tail and one already recorded, then those indices reused                             | cleared by the record                                      |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_start          | aborts written from 0 to 9 cycles after a job's fetch and after its arrival at the   | abort at the start of a job                                |
-|                      | tile manager                                                                         |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_race           | aborts written 0 to 70 cycles after a job's last output write                        | abort racing completion, either record status              |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_fence          | abort of a job a fenced job waits on, abort of a job with a data bus error           | fence behind an aborted record, status 3 over bus error    |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_reset          | reset in the middle of an abort drain, then clean jobs                               | reset during a drain                                       |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_window         | abort of a windowed job of (4,4,4) tiles on an 8x8x16 grid once two query halves     | drain with shared KV tiles resident, next windowed and     |
-|                      | have their last tile, then a windowed and a dense job                                | dense jobs bit-exact                                       |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| rotation_outliers    | one lane at 2^100 beside lanes of 1.0 in a Q row and in a K row of the other head,   | rotation of huge lanes, truncated alignment, heads of a    |
-|                      | at d = 128 and in a d = 64 pair, g = 32 and 128, and a lane at 1,000 in four Q rows  | pair rotated apart                                         |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| vmid_skew            | V lanes at 64 and -300 with a small spread, d = 64 and 128, every group size,        | middles of skewed groups, u and c in PV                    |
-|                      | partial last tiles                                                                   |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| vmid_partial         | key length 100 at g = 32, 64 and 128 with Inf past the last key, and (default build) | key groups of 32 and 4 valid keys, invalid keys coded 0,   |
-|                      | a windowed job of (1,8,8) tiles with 48 valid tokens each                            | edge tiles                                                 |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| rotation_d64_odd     | d = 64 with 3 and 5 heads, g = 32, 64 and 128, outlier lanes in the lone head, Inf   | masked half of the last pair, g = 64 and 128 alike at d =  |
-|                      | in the head past the count                                                           | 64                                                         |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| nonfinite_flags      | Inf in a Q lane, NaN in a K lane, -Inf in a V element, rows of 3.0e38 whose rotation | non-finite bit per record, rotation overflow,              |
-|                      | overflows at d = 64 and 128, a V group at -3.4e38 beside zeros, a clean job          | ERR_STATUS[4], the 2^120 rule                              |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| rotation_zero        | Q, K and V all zero, then an all-zero KV tile with 64 zero Q rows at d = 64, g = 32  | rows without a non-zero lane, scale 0 with middle 0        |
-|                      | and 128                                                                              |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| options_invalid      | (minimal build) windowed and INT8-output descriptors between valid jobs              | status invalid, no data moved                              |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| registers            | reset value of every register, writes to RO fields and unmapped offsets, byte        | register access rules, ``irq`` level                       |
-|                      | strobes, unlisted bits, address bits [1:0], RING_SIZE and RING_TAIL reductions, a    |                                                            |
-|                      | ring of size 0, ``irq`` against each ``IRQ_ENABLE`` bit, W1C with strobes            |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| ring_control         | ring and completion bases above 4 GB, ``CTRL.enable`` cleared with descriptors       | fetch stop, ignored writes, head and tail reset by         |
-|                      | queued, RING_SIZE written while busy and while the ring is not empty, a restart      | RING_SIZE                                                  |
-|                      | while running, RING_SIZE written while idle, a ring of four that wraps               |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| bus_errors           | SLVERR and DECERR on output writes, DECERR on a Q read and on one beat of a V burst, | write errors give status 2, ``STATUS.draining``, halt,     |
-|                      | DECERR on the second beat of a descriptor fetch with ``CTRL.enable`` cleared during  | FAILED_RECORD with status 2                                |
-|                      | the drain, DECERR on the record write of a job with a K read error                   |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| bus_exokay           | EXOKAY on a Q read, an output write, a descriptor fetch and a record write           | EXOKAY counted as an error                                 |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| descriptor_fields    | invalid Q and V bases, Q head stride, lengths of 32,769 and 65,536, 127 heads, token | every descriptor rule, ignored bits and fields, scale      |
-|                      | strides of 0 and 2d + 32, windowed base and stride rules, then valid jobs with every | field used as given                                        |
-|                      | unlisted bit and the dense window fields set, softmax scales of 8.0 and 2^-7, and a  |                                                            |
-|                      | windowed job whose length fields read 65,536                                         |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| scale_corners        | softmax scales of -0, 2^-149, the largest subnormal, -0.04, -4.0, +inf and NaN, then | negative, subnormal and non-finite scales invalid, the     |
-|                      | 2^-126 and 4.0, at d = 64 and 128                                                    | smallest normal scale used as given                        |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| reset_writes         | reset with output writes and records in flight, a write in the first cycle after it, | reset under write traffic, first access                    |
-|                      | a one-cycle reset with a read waiting, then two jobs                                 |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| address_wrap         | Q and O of a second head, then K rows within one head, ending right below the top of | tensors ending at 2^40 - 1, addresses of a second head     |
-|                      | the 40-bit address space                                                             |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| address_range        | Q, K, V and O in turn at d = 64 (3 heads) and d = 128, each ending at 2^40 - 1       | last byte at 2^40 - 1 bit-exact, status 1 with             |
-|                      | alone, then one step past it by its base, by its head stride alone and by one more   | ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``, no data moved,    |
-|                      | token alone, followed by a valid job. A windowed O of T * H * W tokens ending at     | next job bit-exact, T * H * W as the windowed length       |
-|                      | 2^40 - 1 and 256 bytes past it, with length fields that disagree, and the Q and O    |                                                            |
-|                      | bases of a second head that cross 2^40                                               |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_edges          | abort of an invalid descriptor after its start, two aborts of one queued job, an     | status 1 kept, tail excluded, pending bit cleared          |
-|                      | abort of the tail index, then eight jobs that wrap the ring                          |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_quantizing     | six aborts of a d = 128 job with Lk = 320, swept from the landing of the K item of   | abort of an item landed, being read or in the corner turn, |
-|                      | tile 1, 2 or 3 to the done of its V item as timed in a run without an abort, each    | items of later tags behind it, hang caught by a            |
-|                      | with a job queued behind and one after it (both builds)                              | 50,000-cycle watchdog, next jobs bit-exact                 |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_quantizing_d64 | the same sweep on a job of two heads with d = 64 and Lk = 320 (both builds)          | as abort_quantizing                                        |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_half_landed    | aborts with a K or V staging fetch landed from one beat to all but one, once the job | landing count and V lane maxima of a staging slot granted  |
-|                      | queued behind has its Q items, read data at 16 bytes per cycle and held at the       | again after a drain, next jobs bit-exact                   |
-|                      | memory over most aborts, V of the aborted jobs with sigma 300, for 6 to 10 rounds    |                                                            |
-|                      | until a V item has twice taken a slot that an aborted V item left partly landed      |                                                            |
-|                      | (both builds)                                                                        |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_landing        | ten aborts of a d = 128 job with Lk = 320, swept from the work of the K item of tile | abort while a staging fetch lands and while its items are  |
-|                      | 1, 2 or 3 to the done of its V item as timed in a run without an abort, each with    | read, next jobs bit-exact                                  |
-|                      | the jobs behind and after it of abort_quantizing (both builds)                       |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_job_end        | twelve aborts of a d = 128 job with Lq = 512 and Lk = 128 (four cores), four aimed   | job-end marker pushed in a drain                           |
-|                      | so that the drain bit rises in the cycle after its last slot count add and eight at  |                                                            |
-|                      | 1 to 3 cycles either side of that cycle. The add is predicted from the done of the   |                                                            |
-|                      | last K item and the last beat of the last V item, and the abort is written without a |                                                            |
-|                      | start delay, with no random stalls on the memory and register ports (both builds)    |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_handover_posts | eight aborts of a d = 64 job with Lq = 128 and Lk = 512, aimed in the same way at    | posts of a committed hand-over pushed in a drain           |
-|                      | the add of the hand-over of tile 3, three of them at the cycle after it (both        |                                                            |
-|                      | builds)                                                                              |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_handover       | up to eight aborts of a windowed job whose window of (8,8,8) covers 2x2x4 tiles of   | slot count add offered before the drain and taken in it    |
-|                      | (4,4,4), each at another point among its hits, until two drains have taken an add    |                                                            |
-|                      | offered before them                                                                  |                                                            |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| long_query           | Lq = 32,768 against Lk = 100                                                         | 256 query blocks                                           |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| long_key             | Lk = 32,768 against one query block                                                  | 512 tiles in one block                                     |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| perf                 | d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no stalls                          | target 1                                                   |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| perf_window          | 16x32x32 grid, (4,4,4) tiles, window (2,4,4), d = 128, 8 heads, 200-cycle memory,    | target 2: utilization, ``PERF_RD`` against the minimum and |
-|                      | group from the model's best member                                                   | the compulsory bytes, and the quantizer's cycles per KV    |
-|                      |                                                                                      | tile                                                       |
-+----------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| Test                   | Stimulus                                                                             | Cover points                                               |
++========================+======================================================================================+============================================================+
+| smoke                  | ID, BUILD, STATUS, ZERO_THRESHOLD, unmapped offsets, byte strobes, two jobs held     | register reset values, strobes, W1C, enable, irq, counters |
+|                        | back by CTRL.enable, W1C of IRQ_STATUS                                               |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| shapes_d128            | eight d = 128 jobs in one ring, g = 32, 64 and 128, Lq and Lk from 64 to 1,000, 1 to | partial query blocks, masked last tiles, one to several    |
+|                        | 3 heads                                                                              | passes                                                     |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| shapes_d64             | six d = 64 jobs in a ring of four entries, odd head counts, 64 heads, padded token   | odd last head pair, 64 heads, token stride above 2d, ring  |
+|                        | stride                                                                               | wrap                                                       |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| lengths                | Lq and Lk independent from 64 to 4,096                                               | 64 tiles per block, 32 blocks per unit                     |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| corners                | all-equal and all-zero groups, zero rows, BF16 subnormals, a row max that jumps in   | scale 0, equal codes, subnormal inputs, max jump, r per    |
+|                        | the last tile, d = 64 heads whose maxima move differently (g = 32, 64, 128)          | head half                                                  |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| cross_inf              | a job with Inf and values of 1e30 in its last K and V tile, then cross-attention     | non-finite flag and ERR_STATUS[4], no stale staging data,  |
+|                        | with Lk = 226 whose memory past key 226 holds Inf                                    | no fetch past the tensor end                               |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| overflow               | as cross_inf with values near the FP32 maximum, so scores overflow                   | scores and PV terms at infinity, NaN row maximum           |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| multipass              | Lk = 226 and 130 with Lq of 640 to 1,536                                             | blocks ending every 3 to 4 tiles across passes             |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| reorder_d64            | d = 64 jobs with latency jitter of 400 cycles and a bandwidth cap of 8 bytes per     | responses of the two requests of a d = 64 tile out of      |
+|                        | cycle                                                                                | order                                                      |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| errors                 | twelve invalid descriptors (one per rule) between valid jobs, then SLVERR on one K   | status invalid, ring continues, status bus error, ring     |
+|                        | burst                                                                                | continues                                                  |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| threshold              | ZERO_THRESHOLD 0, 2^-6, 2^-9 and 2^-11 between jobs                                  | detector off and on                                        |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| random_jobs            | ten jobs with random d, g, heads, lengths up to 400, padded strides, softmax scales  | softmax scale field, fences, bandwidth caps, no read       |
+|                        | and fences, and random memory latency, caps and stalls per job                       | interleaving                                               |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| fence                  | a fenced job whose Q is the output of the job before it                              | fence ordering                                             |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| ring_halt              | SLVERR on a descriptor fetch, restart, SLVERR on a record write, restart             | halt, RING_HEAD, FAILED_RECORD and its per- tag entry,     |
+|                        |                                                                                      | FAILED_JOB_ID, resume                                      |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| record_errors          | two jobs in flight whose completion writes both fail, then restart                   | one failed-record entry per job tag, none lost, resume     |
+|                        |                                                                                      | after the halt                                             |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| record_burst           | six invalid descriptors behind one doorbell at a write latency of 400 cycles, then a | several records waiting for their write responses at once  |
+|                        | valid job                                                                            |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| reset                  | reset with reads in flight, a read from the first cycle after reset, a write from    | outputs low in reset, first access, register reset, clean  |
+|                        | the first cycle after a second reset, then two jobs                                  | job after reset                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| generator              | heads 0 and 1 of the d = 64 video-like error-bound inputs (1,536 tokens, g = 32)     | RTL bit-exact on the error-bound inputs                    |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_tiles           | windowed jobs of (1,8,8), (2,4,8), (4,4,4), (8,8,1) and (64,1,1) tiles, windows of 1 | tile shape families, windows of 1 and 8 tiles, partial     |
+|                        | to 8 tiles, group shapes                                                             | tiles, key sets                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_244             | window (2,4,4) of (4,4,4) tiles on a grid of 2x4x5 tiles, group from the model's     | Sliding and Edge tiles, clamping, model's best member      |
+|                        | best member                                                                          |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_edges           | partial tiles in every dimension, grids smaller than the window, two heads           | center-shift clamping, N < w, (1,1,64) tiles               |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_d64             | d = 64 with three heads, g = 32, 64 and 128                                          | odd last head pair in windowed mode                        |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_mixed           | windowed and dense jobs with fences in a ring of eight, latency, jitter, bandwidth   | mode changes between jobs, fences, stalls                  |
+|                        | caps and stalls                                                                      |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_whole           | a window of (8,8,8) over 32 tiles of (4,4,4), two more than the KV slots, under a    | residency and eviction with every tile in use;             |
+|                        | job watchdog                                                                         | ``CIT_WHOLE_GRID=1`` runs 32x32x32                         |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_queued_hits     | lines of (1,8,8) tiles along T, windows of 2 and 3 tiles with groups of 8 query      | hit on a tile whose earlier posts are queued               |
+|                        | tiles and of 5 and 6 tiles with groups of 4, d = 128 and d = 64 with two heads (both |                                                            |
+|                        | builds)                                                                              |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_reuse           | 3x3x6 tiles of (4,4,4), window (2,2,2), group from the model's best member (both     | every KV slot held or unread (the reserve taken), evicted  |
+|                        | builds)                                                                              | tiles visited and fetched again                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_cover           | windows of (8,8,8) over 2x2x4 tiles of (4,4,4) with a half tile in T, and over 3x1x2 | every visit after the first group a hit                    |
+|                        | tiles of (2,8,4) at d = 64 with two heads (both builds)                              |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| window_abort_misses    | two aborts of a windowed job of 3x3x6 tiles with KV items in the quantizer and reads | drain with misses in flight, once with misses that evict,  |
+|                        | outstanding, one while the residency fills and one once a tile has been fetched      | next windowed and dense jobs bit-exact                     |
+|                        | again, read latency 250 (both builds)                                                |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| int8_output            | INT8 rows at d = 64 (odd heads) and 128, every group size, all-zero rows, one large  | codes, scales and zero padding, zero rows, large values,   |
+|                        | lane, partial blocks, a padded token stride, BF16 jobs between them                  | bytes between rows untouched                               |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| int8_window            | windowed jobs with INT8 output beside a windowed BF16 job                            | INT8 rows of packed tile rows                              |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_inflight         | abort with reads and writes in flight under latency and stalls, then abort once      | drain with traffic, abort in the last tile, next jobs      |
+|                        | every query half has its last tile and nothing is left to fetch                      | bit-exact                                                  |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_queue            | three queued jobs (one invalid) aborted before any is fetched, an index past the     | status 3 without data, ignored indices, the pending bit    |
+|                        | tail and one already recorded, then those indices reused                             | cleared by the record                                      |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_start            | aborts written from 0 to 9 cycles after a job's fetch and after its arrival at the   | abort at the start of a job                                |
+|                        | tile manager                                                                         |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_race             | aborts written 0 to 70 cycles after a job's last output write                        | abort racing completion, either record status              |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_fence            | abort of a job a fenced job waits on, abort of a job with a data bus error           | fence behind an aborted record, status 3 over bus error    |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_reset            | reset in the middle of an abort drain, then clean jobs                               | reset during a drain                                       |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_window           | abort of a windowed job of (4,4,4) tiles on an 8x8x16 grid once two query halves     | drain with shared KV tiles resident, next windowed and     |
+|                        | have their last tile, then a windowed and a dense job                                | dense jobs bit-exact                                       |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| rotation_outliers      | one lane at 2^100 beside lanes of 1.0 in a Q row and in a K row of the other head,   | rotation of huge lanes, truncated alignment, heads of a    |
+|                        | at d = 128 and in a d = 64 pair, g = 32 and 128, and a lane at 1,000 in four Q rows  | pair rotated apart                                         |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| vmid_skew              | V lanes at 64 and -300 with a small spread, d = 64 and 128, every group size,        | middles of skewed groups, u and c in PV                    |
+|                        | partial last tiles                                                                   |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| vmid_partial           | key length 100 at g = 32, 64 and 128 with Inf past the last key, and (default build) | key groups of 32 and 4 valid keys, invalid keys coded 0,   |
+|                        | a windowed job of (1,8,8) tiles with 48 valid tokens each                            | edge tiles                                                 |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| rotation_d64_odd       | d = 64 with 3 and 5 heads, g = 32, 64 and 128, outlier lanes in the lone head, Inf   | masked half of the last pair, g = 64 and 128 alike at d =  |
+|                        | in the head past the count                                                           | 64                                                         |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| nonfinite_flags        | Inf in a Q lane, NaN in a K lane, -Inf in a V element, rows of 3.0e38 whose rotation | non-finite bit per record, rotation overflow,              |
+|                        | overflows at d = 64 and 128, a V group at -3.4e38 beside zeros, a clean job          | ERR_STATUS[4], the 2^120 rule                              |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| rotation_zero          | Q, K and V all zero, then an all-zero KV tile with 64 zero Q rows at d = 64, g = 32  | rows without a non-zero lane, scale 0 with middle 0        |
+|                        | and 128                                                                              |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| options_invalid        | (minimal build) windowed and INT8-output descriptors between valid jobs              | status invalid, no data moved                              |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| registers              | reset value of every register, writes to RO fields and unmapped offsets, byte        | register access rules, ``irq`` level                       |
+|                        | strobes, unlisted bits, address bits [1:0], RING_SIZE and RING_TAIL reductions, a    |                                                            |
+|                        | ring of size 0, ``irq`` against each ``IRQ_ENABLE`` bit, W1C with strobes            |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| ring_control           | ring and completion bases above 4 GB, ``CTRL.enable`` cleared with descriptors       | fetch stop, ignored writes, head and tail reset by         |
+|                        | queued, RING_SIZE written while busy and while the ring is not empty, a restart      | RING_SIZE                                                  |
+|                        | while running, RING_SIZE written while idle, a ring of four that wraps               |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| bus_errors             | SLVERR and DECERR on output writes, DECERR on a Q read and on one beat of a V burst, | write errors give status 2, ``STATUS.draining``, halt,     |
+|                        | DECERR on the second beat of a descriptor fetch with ``CTRL.enable`` cleared during  | FAILED_RECORD with status 2                                |
+|                        | the drain, DECERR on the record write of a job with a K read error                   |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| bus_exokay             | EXOKAY on a Q read, an output write, a descriptor fetch and a record write           | EXOKAY counted as an error                                 |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| descriptor_fields      | invalid Q and V bases, Q head stride, lengths of 32,769 and 65,536, 127 heads, token | every descriptor rule, ignored bits and fields, scale      |
+|                        | strides of 0 and 2d + 32, windowed base and stride rules, then valid jobs with every | field used as given                                        |
+|                        | unlisted bit and the dense window fields set, softmax scales of 8.0 and 2^-7, and a  |                                                            |
+|                        | windowed job whose length fields read 65,536                                         |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| scale_corners          | softmax scales of -0, 2^-149, the largest subnormal, -0.04, -4.0, +inf and NaN, then | negative, subnormal and non-finite scales invalid, the     |
+|                        | 2^-126 and 4.0, at d = 64 and 128                                                    | smallest normal scale used as given                        |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| reset_writes           | reset with output writes and records in flight, a write in the first cycle after it, | reset under write traffic, first access                    |
+|                        | a one-cycle reset with a read waiting, then two jobs                                 |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| address_wrap           | Q and O of a second head, then K rows within one head, ending right below the top of | tensors ending at 2^40 - 1, addresses of a second head     |
+|                        | the 40-bit address space                                                             |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| address_range          | Q, K, V and O in turn at d = 64 (3 heads) and d = 128, each ending at 2^40 - 1       | last byte at 2^40 - 1 bit-exact, status 1 with             |
+|                        | alone, then one step past it by its base, by its head stride alone and by one more   | ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``, no data moved,    |
+|                        | token alone, followed by a valid job. A windowed O of T * H * W tokens ending at     | next job bit-exact, T * H * W as the windowed length       |
+|                        | 2^40 - 1 and 256 bytes past it, with length fields that disagree, and the Q and O    |                                                            |
+|                        | bases of a second head that cross 2^40                                               |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| write_same_edge        | one d = 64 job (group 32, 1 head, 64 queries and keys) with AWREADY and WREADY high  | AW and the first W beat of its burst taken on one edge     |
+|                        | in every cycle (both builds)                                                         |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| write_data_ahead       | three jobs with AWREADY low in 80% of cycles, WREADY high in every cycle and 32 W    | W bursts taken ahead of their AW                           |
+|                        | beats held (both builds)                                                             |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| write_order_random     | eight random dense jobs with random AW and W stalls, 1 to 32 W beats held, and       | W ahead of, with and behind its AW                         |
+|                        | random latencies and bandwidth caps per job                                          |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_edges            | abort of an invalid descriptor after its start, two aborts of one queued job, an     | status 1 kept, tail excluded, pending bit cleared          |
+|                        | abort of the tail index, then eight jobs that wrap the ring                          |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_quantizing       | six aborts of a d = 128 job with Lk = 320, swept from the landing of the K item of   | abort of an item landed, being read or in the corner turn, |
+|                        | tile 1, 2 or 3 to the done of its V item as timed in a run without an abort, each    | items of later tags behind it, hang caught by a            |
+|                        | with a job queued behind and one after it (both builds)                              | 50,000-cycle watchdog, next jobs bit-exact                 |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_quantizing_d64   | the same sweep on a job of two heads with d = 64 and Lk = 320 (both builds)          | as abort_quantizing                                        |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_half_landed      | aborts with a K or V staging fetch landed from one beat to all but one, once the job | landing count and V lane maxima of a staging slot granted  |
+|                        | queued behind has its Q items, read data at 16 bytes per cycle and held at the       | again after a drain, next jobs bit-exact                   |
+|                        | memory over most aborts, V of the aborted jobs with sigma 300, for 6 to 10 rounds    |                                                            |
+|                        | until a V item has twice taken a slot that an aborted V item left partly landed      |                                                            |
+|                        | (both builds)                                                                        |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_landing          | ten aborts of a d = 128 job with Lk = 320, swept from the work of the K item of tile | abort while a staging fetch lands and while its items are  |
+|                        | 1, 2 or 3 to the done of its V item as timed in a run without an abort, each with    | read, next jobs bit-exact                                  |
+|                        | the jobs behind and after it of abort_quantizing (both builds)                       |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_job_end          | twelve aborts of a d = 128 job with Lq = 512 and Lk = 128 (four cores), four aimed   | job-end marker pushed in a drain                           |
+|                        | so that the drain bit rises in the cycle after its last slot count add and eight at  |                                                            |
+|                        | 1 to 3 cycles either side of that cycle. The add is predicted from the done of the   |                                                            |
+|                        | last K item and the last beat of the last V item, and the abort is written without a |                                                            |
+|                        | start delay, with no random stalls on the memory and register ports (both builds)    |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_handover_posts   | eight aborts of a d = 64 job with Lq = 128 and Lk = 512, aimed in the same way at    | posts of a committed hand-over pushed in a drain           |
+|                        | the add of the hand-over of tile 3, three of them at the cycle after it, with W      |                                                            |
+|                        | taken only after its AW so that the aim holds (both builds)                          |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_tag_reuse        | a ring of 2 entries, four dense jobs each aborted while it reads, the first (d = 64, | a drain that abandons a quantizer item whose kind and slot |
+|                        | group 64, Lq = 132, Lk = 65) at its first quantizer done with three items taken,     | the next job on the tag repeats, next job bit-exact        |
+|                        | then a d = 128 job with Lq = 64 and Lk = 80 on the first tag again (both builds)     |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_tag_reuse_random | rounds of four random dense jobs on an idle block with random stalls, some aborted   | tags reused after drains with items open, jobs bit-exact   |
+|                        | after a random count of their dones or before any, then one to four jobs on the      |                                                            |
+|                        | drained tags (both builds)                                                           |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| abort_handover         | up to eight aborts of a windowed job whose window of (8,8,8) covers 2x2x4 tiles of   | slot count add offered before the drain and taken in it    |
+|                        | (4,4,4), each at another point among its hits, until two drains have taken an add    |                                                            |
+|                        | offered before them                                                                  |                                                            |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| long_query             | Lq = 32,768 against Lk = 100                                                         | 256 query blocks                                           |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| long_key               | Lk = 32,768 against one query block                                                  | 512 tiles in one block                                     |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| perf                   | d = 128, 4,096 tokens, 8 heads, 200-cycle memory, no stalls                          | target 1                                                   |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
+| perf_window            | 16x32x32 grid, (4,4,4) tiles, window (2,4,4), d = 128, 8 heads, 200-cycle memory,    | target 2: utilization, ``PERF_RD`` against the minimum and |
+|                        | group from the model's best member                                                   | the compulsory bytes, and the quantizer's cycles per KV    |
+|                        |                                                                                      | tile                                                       |
++------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
 
 ``make test-top`` builds the model self-test, the softfloat comparison and the
 simulation, and runs every test above except ``long_query``, ``long_key``,
 ``perf`` and ``perf_window``, which ``make perf`` runs outside CI, and
-``options_invalid``. ``make test-top-minimal`` runs smoke, shapes_d64,
+``options_invalid``. ``make perf`` runs its four tests side by side and fails
+if any of them fails, and ``perf`` fails below 90%. ``make test-perf-check``
+runs ``make perf`` with ``perf`` alone on one head of 64 queries and keys and
+passes only if it fails with the target 1 miss. ``make test-top-minimal`` runs smoke, shapes_d64,
 corners, errors, threshold, multipass, options_invalid, registers,
-descriptor_fields, address_range, the abort and windowed tests marked "both
+descriptor_fields, address_range, write_same_edge, write_data_ahead, the
+abort and windowed tests marked "both
 builds" and the six rotation and V middle tests (rotation_outliers to
 rotation_zero) on the build with every option removed,
 where the model has no zero detector and address_range and vmid_partial leave
