@@ -144,7 +144,7 @@ $(GENERATOR_CASE): $(TOP_DV_DIR)/scripts/error_bound.py $(TOP_VENV)/.installed
 # wall-clock seconds and its processor seconds (user and system, the test's scripts included), which
 # a loaded machine distorts less.
 TOP_JOBS ?= 4
-TOP_RUN_FIRST ?= window_edges window_244 window_whole window_mixed lengths abort_landing random_jobs window_tiles \
+TOP_RUN_FIRST ?= abort_tag_reuse_random window_edges window_244 window_whole window_mixed lengths abort_landing random_jobs window_tiles \
 	window_reuse window_abort_misses abort_handover abort_job_end abort_handover_posts window_cover \
 	abort_half_landed window_d64 int8_window generator address_range shapes_d64 shapes_d128 abort_quantizing \
 	abort_quantizing_d64 record_errors abort_race abort_window abort_inflight rotation_d64_odd
