@@ -45,6 +45,7 @@ tables:
 -include dv/formal/formal.mk
 -include syn/syn.mk
 -include syn/signoff.mk
+-include syn/ports.mk
 -include dv/coverage/coverage.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
