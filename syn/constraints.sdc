@@ -3,8 +3,9 @@ set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # PORT BUDGET
-# Every unit port is launched or captured by a flop in a neighbouring unit, so a fifth
-# of the period is left to the far side on each.
+# A fifth of the period is left outside a port that a flop launches or captures directly on
+# one side. A port with logic on both sides takes its maximum delay from the port budget table
+# instead, so that the two ends of every path across it add up to at least the period.
 set input_delay_max [expr {0.2 * $clock_period}]
 set input_delay_min 50
 set output_delay_max [expr {0.2 * $clock_period}]
@@ -32,6 +33,7 @@ set_input_delay -max $input_delay_max -clock clk_ideal $data_inputs
 set_input_delay -min $input_delay_min -clock $hold_clock -add_delay {*}$hold_reference $data_inputs
 set_output_delay -max $output_delay_max -clock clk_ideal [all_outputs]
 set_output_delay -min $output_delay_min -clock $hold_clock -add_delay {*}$hold_reference [all_outputs]
+source [file join $::env(SYN_DIR) port_budget.sdc]
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -1,9 +1,11 @@
 # PORT BUDGET TABLE
-# A port listed in the table takes its maximum delay from there, and every other port keeps
-# the fifth of the period. The minimum delays are unchanged. The flow copies the SDC into its
-# results folder before reading it, so the table is found through SYN_DIR.
+# The flow copies the SDC into its results folder before reading it, so the table is found
+# through SYN_DIR.
 source [file join $::env(SYN_DIR) port_budget.tcl]
 
+# OpenSTA merges an -add_delay on the same clock and edge by keeping the larger value, so a
+# table entry below the default would not take effect. The default maximum is removed first,
+# and the minimum delay on the hold clock is left as it is.
 foreach {budget_design budget_port budget_direction budget_delay} $port_budget {
   if {$budget_design ne $::env(DESIGN_NAME)} {
     continue
@@ -13,8 +15,10 @@ foreach {budget_design budget_port budget_direction budget_delay} $port_budget {
     error "port budget: $budget_design has no port $budget_port"
   }
   if {$budget_direction eq "input"} {
+    unset_input_delay -max -clock clk_ideal $budget_pins
     set_input_delay -max $budget_delay -clock clk_ideal -add_delay $budget_pins
   } else {
+    unset_output_delay -max -clock clk_ideal $budget_pins
     set_output_delay -max $budget_delay -clock clk_ideal -add_delay $budget_pins
   }
 }
