@@ -70,17 +70,23 @@ The FP32 adders and the integer adder trees dominate the design, so
 Constraints
 -----------
 
-Every unit port is launched or captured by a flop of a neighbouring unit, so
-each side of a port keeps a fifth of the period.
+A unit port that a flop launches or captures directly on one side leaves a
+fifth of the period outside the unit. A port with logic on both sides takes its
+maximum delay from the port budget table instead (``syn/port_budget.tcl``), so
+that the two ends of every path across the port add up to at least the period.
 
 +-----------------------------------+-----------------------------------------------------------------------------------+
 | Item                              | Value                                                                             |
 +===================================+===================================================================================+
 | Clock ``clk``                     | 2,500 ps                                                                          |
 +-----------------------------------+-----------------------------------------------------------------------------------+
-| Input delay, maximum and minimum  | 500 ps and 50 ps on every input but ``clk``                                       |
+| Input delay, maximum              | 500 ps on every input but ``clk``, or the table's value on a listed input         |
 +-----------------------------------+-----------------------------------------------------------------------------------+
-| Output delay, maximum and minimum | 500 ps and 20 ps on every output                                                  |
+| Input delay, minimum              | 50 ps on every input but ``clk``                                                  |
++-----------------------------------+-----------------------------------------------------------------------------------+
+| Output delay, maximum             | 500 ps on every output, or the table's value on a listed output                   |
++-----------------------------------+-----------------------------------------------------------------------------------+
+| Output delay, minimum             | 20 ps on every output                                                             |
 +-----------------------------------+-----------------------------------------------------------------------------------+
 | Reference of the maximum delays   | ``clk_ideal``, a virtual clock of 2,500 ps                                        |
 +-----------------------------------+-----------------------------------------------------------------------------------+
@@ -106,6 +112,28 @@ unit's tree (``cit_rfu_rfe``) is 80 to 100 ps at BC and 142 to 173 ps at WC.
 OpenSTA keeps one reference pin for both delays of a port on one clock, so the
 maximum delays are set on ``clk_ideal``, which has no tree. At ``cit_top`` the
 ports meet logic outside the block, and both delays refer to ``clk_ideal``.
+
+The table has one line per port with logic on both sides, giving the design,
+the port, its direction and the delay outside the design. ``make port-check``
+elaborates both builds with the hierarchy kept and finds every port of a design
+timed alone (a part of synthesis or a layout run) where a combinational cell on
+one side feeds a combinational cell on the other. On this RTL there are 428
+such ports over 47 designs. ``make port-budget`` writes the table from the same
+analysis:
+
+* the period is split in proportion to the depth of the logic outside and
+  inside the design, counted in Yosys cells before technology mapping,
+* each delay is rounded to 50 ps and kept within 250 ps and 2,250 ps,
+* where the two ends of a path across a port still sum to less than 2,500 ps,
+  the end with the shallower logic inside gives up the difference.
+
+``make port-check`` fails on a port with logic on both sides that has no entry,
+on an entry that names no port, and on any pair of ends whose delays sum to
+less than the period. The SDC applies the table after the default delays.
+OpenSTA merges an ``-add_delay`` on the same clock and edge by keeping the
+larger value, so the default maximum of a listed port is removed first and the
+table's value is then set on ``clk_ideal``. The minimum delay on the hold clock
+is not changed.
 
 At ``cit_top`` the ``rst_n`` port is a false path, because it asserts
 asynchronously and is released through ``cit_reset_sync``. Inside a unit,
