@@ -415,9 +415,9 @@ initial state (``+verilator+rand+reset+2``) and stalls on every channel.
 |                        | last K item and the last beat of the last V item, and the abort is written without a |                                                            |
 |                        | start delay, with no random stalls on the memory and register ports (both builds)    |                                                            |
 +------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
-| abort_handover_posts   | eight aborts of a d = 64 job with Lq = 128 and Lk = 512, aimed in the same way at    | posts of a committed hand-over pushed in a drain           |
-|                        | the add of the hand-over of tile 3, three of them at the cycle after it, with W      |                                                            |
-|                        | taken only after its AW so that the aim holds (both builds)                          |                                                            |
+| abort_handover_posts   | 8 to 36 aborts of a d = 64 job with Lq = 128 and Lk = 512, aimed in the same way at  | posts of a committed hand-over pushed in a drain           |
+|                        | the add of the hand-over of tile 3, the offsets swept until a drain takes such posts |                                                            |
+|                        | (both builds)                                                                        |                                                            |
 +------------------------+--------------------------------------------------------------------------------------+------------------------------------------------------------+
 | abort_tag_reuse        | a ring of 2 entries, four dense jobs each aborted while it reads, the first (d = 64, | a drain that abandons a quantizer item whose kind and slot |
 |                        | group 64, Lq = 132, Lk = 65) at its first quantizer done with three items taken,     | the next job on the tag repeats, next job bit-exact        |
@@ -824,9 +824,11 @@ these cases:
   write, so the V done itself is too late to aim from. In abort_job_end 2 of
   the 12 drains rise in the cycle after the last add, and each takes the 4
   posts of the last hand-over and the 4 job-end markers behind them, pushed in
-  the drain. In abort_handover_posts 3 of the 8 drains rise in the cycle after
-  the add of tile 3, and each takes the one post of that hand-over pushed in
-  the drain.
+  the drain. W beats taken ahead of their AW move the add of tile 3 by up to
+  10 cycles from its prediction, so abort_handover_posts sweeps its offsets
+  until a drain rises in the cycle after that add. With seed 1 this takes 31
+  aims in both builds, and that drain takes the one post of the hand-over
+  pushed in it.
 * The aims one cycle earlier make the drain bit rise in the cycle the
   hand-over first offers its add. The post stage reads the drain bit of the
   item's tag in that cycle and lets the item go without an add, as a dropped

@@ -857,9 +857,6 @@ void test_abort_job_end(Harness& h) {
 void test_abort_handover_posts(Harness& h) {
   start_sweep(h, 120);
   quiet_ports(h);
-  // The aims are cycles predicted from a reference run, and W beats taken ahead of their AW move
-  // the hand-over by a few cycles from run to run, so this test keeps W behind its AW.
-  h.axi.config.write_ahead_beats = 0;
   std::vector<Job*> jobs;
   HandoverAim aim;
   aim.shape = {1, 64, 32, 128, 512};
@@ -868,14 +865,20 @@ void test_abort_handover_posts(Harness& h) {
   if (!time_handover(h, jobs, aim)) return;
   unsigned reached = 0;
   uint64_t posts = 0;
-  for (size_t step = 0; step < 8; ++step) {
+  // W beats taken ahead of their AW move the add by a few cycles from the prediction, so the
+  // offsets are swept up to three times, until a drain takes such posts after at least 8 aims.
+  size_t aims = 0;
+  for (; aims < 3 * std::size(kAimOffsets) && (aims < 8 || !reached); ++aims) {
     DrainRecord drain;
-    if (!aimed_abort(h, jobs, aim, kAimOffsets[step], "to be aborted at a hand-over of tile 3", drain)) continue;
+    if (!aimed_abort(h, jobs, aim, kAimOffsets[aims % std::size(kAimOffsets)], "to be aborted at a hand-over of tile 3",
+                     drain)) {
+      continue;
+    }
     reached += drain.late_posts > 0;
     posts += drain.late_posts;
   }
-  std::printf("  8 aims: %u drains had a committed hand-over push its posts in them, %llu such posts in all\n",
-              reached, static_cast<unsigned long long>(posts));
+  std::printf("  %zu aims: %u drains had a committed hand-over push its posts in them, %llu such posts in all\n",
+              aims, reached, static_cast<unsigned long long>(posts));
   if (!reached) h.fail("no committed hand-over pushed its posts in a drain");
   finish_test(h, jobs, 0);
 }
