@@ -180,3 +180,21 @@ row is listed under Known issues.
   test land late, because no share of the banks is set aside for the DMA
   landing, so that test checks the service only of the tiles that landed
   ahead.
+- abort_handover_posts aims its aborts at a cycle predicted from a reference
+  run, and W beats taken ahead of their AW move the hand-over's add by up to
+  10 cycles from that prediction. The test sweeps its offsets until a drain
+  takes the posts, which with seed 1 happens at the 31st of up to 36 aims.
+  With seed 2 no aim reaches the case.
+- abort_tag_reuse_random reaches a drain whose next done is the first done of
+  a job on the reused tag only once or twice per run (seeds 1 to 3).
+- The RFU checker keeps a flag per query bank and row group that a row sum
+  was sent before the final update. A drain can leave it set, which would
+  hide a missing row sum of the next block on that bank. It cannot make the
+  checker fail a correct design, and the RFU has no drain signal at which to
+  clear it.
+- abort_fence checks that the fenced job reads only after the aborted job's
+  record is issued, which is stricter than Interface, Abort (the fence waits
+  for the drain). It passes because its memory answers the earlier records in
+  time.
+- The DMA unit test's memory takes W only after its AW. W with and ahead of
+  its AW is run by the top-level tests only.
