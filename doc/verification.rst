@@ -788,12 +788,12 @@ this RTL, and a figure beside it is from an earlier RTL.
 |                                |                                |                                                    | ``CIT_PERF_HEADS=1             |
 |                                |                                |                                                    | CIT_PERF_QUERIES=512``         |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| target 2, perf_window, 8 heads | at least 80%, at most 1.15     | 89.83% and 1.0484 met, 1,205.7 cycles per KV tile  | ``make perf``                  |
+| target 2, perf_window, 8 heads | at least 80%, at most 1.15     | 89.84% and 1.0484 met, 1,206.6 cycles per KV tile  | ``make perf``                  |
 |                                | times the byte minimum, at     | missed, bit-exact, key sets of 131,072 query rows  |                                |
 |                                | most 1,024 quantizer cycles    | checked                                            |                                |
 |                                | per KV tile                    |                                                    |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| target 2, perf_window, one     | as above                       | 89.52% and 1.0484 met, 1,206.1 cycles per KV tile  | ``CIT_PERF_HEADS=1 make perf`` |
+| target 2, perf_window, one     | as above                       | 89.53% and 1.0484 met, 1,206.8 cycles per KV tile  | ``CIT_PERF_HEADS=1 make perf`` |
 | head                           |                                | missed                                             |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | long_query and long_key        | bit-exact                      | both bit-exact, 486,282 and 1,054,280 cycles,      | ``make perf``                  |
@@ -865,27 +865,27 @@ Target 2
 Target 2 is measured with 8 heads (``make perf``, test ``perf_window``) and,
 for quicker runs, with one head (``CIT_PERF_HEADS=1``). The model's best
 member is the 1x4x2 group, with 844 KV misses per unit. The 8-head run takes
-about 80 minutes. It reaches 89.83% (18,676,862 busy cycles) and reads
+about 80 minutes. It reaches 89.84% (18,673,765 busy cycles) and reads
 272,629,760 bytes less the descriptor fetch, 1.0484 times the minimum of
-260,046,848, and its quantizer takes 1,205.7 cycles per KV tile. It is
+260,046,848, and its quantizer takes 1,206.6 cycles per KV tile. It is
 bit-exact, and the key sets of its 131,072 query rows match. The one-head run
-reaches 89.52% (2,342,683 busy cycles) and reads 34,078,720 bytes less the
+reaches 89.53% (2,342,379 busy cycles) and reads 34,078,720 bytes less the
 descriptor fetch, 1.0484 times the minimum of 32,505,856 (compulsory
-12,582,912), and its quantizer takes 1,206.1 cycles per KV tile. It is
+12,582,912), and its quantizer takes 1,206.8 cycles per KV tile. It is
 bit-exact, and the key sets of its 16,384 query rows match. The byte ratio is
 what the KV reserve costs in the tile manager's timed model as well. Both runs
 fail on the quantizer's service alone, against the 1,024 cycles allowed. In the
-one-head job, 1,032 K and V items queue behind the one ahead at 528.8 cycles
-each, and 792 items start cold at 699.8 cycles each.
+one-head job, 1,069 K and V items queue behind the one ahead at 540.9 cycles
+each, and 755 items start cold at 691.9 cycles each.
 
 A cold item is charged from its last landed beat, and it issues its first read
 only then, because an item reads its staging tile after the whole tile has
 landed (Microarchitecture, Quantizer). It therefore costs its 512 reads and
-its pipeline tail, at least 512 cycles, and with 792 cold items no change
+its pipeline tail, at least 512 cycles, and with 755 cold items no change
 inside the quantizer meets the budget: at 512 cycles for every item the floor
-is 1,024.0 cycles per tile, and with the measured 528.8 per queued item it is
-1,043. The items start cold because the quantizer has slack. The service of
-the job's items adds up to 1,099,964 cycles, 47% of the busy cycles, and in
+is 1,024.0 cycles per tile, and with the measured 540.9 per queued item it is
+1,058. The items start cold because the quantizer has slack. The service of
+the job's items adds up to about 1,100,600 cycles, 47% of the busy cycles, and in
 the rest it waits for the landing of the next tile. Reading behind the landing
 count would overlap a cold item's reads with its landing, but a tile's bursts
 may return in any order across AXI IDs (Interface), so its beats may not land

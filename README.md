@@ -88,10 +88,10 @@ row is listed under Known issues.
 |---|---|---|---|
 | target 1: multiplier utilization, dense d = 128, 4,096 tokens, 8 heads, 200-cycle memory | at least 90% | 97.04% (8,644,425 busy cycles), bit-exact, key sets of all 32,768 query rows checked | `make perf` (perf) |
 | one pass of target 1 (one head, 512 queries) | reported | 90.53% (144,780 busy cycles), bit-exact | `make perf-sim`, then `+test=perf` with `CIT_PERF_HEADS=1 CIT_PERF_QUERIES=512` |
-| target 2: windowed utilization, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128, 8 heads | at least 80% | 89.83% (18,676,862 busy cycles), bit-exact, key sets of 131,072 query rows checked | `make perf` (perf_window) |
+| target 2: windowed utilization, 16x32x32 grid, (4,4,4) tiles, (2,4,4) window, d = 128, 8 heads | at least 80% | 89.84% (18,673,765 busy cycles), bit-exact, key sets of 131,072 query rows checked | `make perf` (perf_window) |
 | target 2: DRAM bytes read, 8 heads | at most 1.15 times the minimum | 1.0484 times the minimum (272,629,760 against 260,046,848) | `make perf` (perf_window) |
-| target 2 with one head | at least 80%, at most 1.15 times the minimum | 89.52% (2,342,683 busy cycles), 1.0484 times the minimum, bit-exact, key sets of 16,384 query rows checked | `CIT_PERF_HEADS=1 make perf` |
-| quantizer service in the one-head target 2 job | design budget, at most 1,024 cycles per KV tile | 1,206.1 (missed, perf_window fails) | `CIT_PERF_HEADS=1 make perf` |
+| target 2 with one head | at least 80%, at most 1.15 times the minimum | 89.53% (2,342,379 busy cycles), 1.0484 times the minimum, bit-exact, key sets of 16,384 query rows checked | `CIT_PERF_HEADS=1 make perf` |
+| quantizer service in the one-head target 2 job | design budget, at most 1,024 cycles per KV tile | 1,206.8 (missed, perf_window fails), 1,206.6 with 8 heads | `CIT_PERF_HEADS=1 make perf` |
 | quantizer service, unit test, d = 128 | design budget, at most 1,024 cycles per KV tile | 1,018.1 with every tile landed ahead, 1,068.2 landing just in time (budget 1,088), 1,016.1 for the tiles landed ahead with four cores copying KV slots | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head over six configurations (missed) | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% | `make test-rfu` |
@@ -124,7 +124,7 @@ row is listed under Known issues.
 - Target 3 is missed, 5.65% on the worst head. INT4 V alone costs more than
   3% on the inputs of the fixed generator (Error bound), so no exact
   preparation inside Q4K8P8V4 reaches it, and the generator was not retuned.
-- `perf_window` fails on the quantizer's service, 1,206.1 cycles per KV tile
+- `perf_window` fails on the quantizer's service, 1,206.6 cycles per KV tile
   against 1,024. Most items start cold after their tile lands, and reading a
   tile before it has fully landed would change the landing and drain
   protocol, which was not done for time (Verification, Target 2).
