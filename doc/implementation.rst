@@ -289,9 +289,10 @@ Synthesis
 
 The block is synthesized part by part (Whole block). Each part below is one
 run of the flow with the parts under it as black boxes, timed alone against
-the port budget of the SDC, so every input arrives 500 ps after the clock edge
-and its figures are the budget's, not the block's. The hold figures are
-before clock-tree synthesis (Constraints).
+the port delays of Constraints, so its figures are the budget's, not the
+block's. The hold figures are before clock-tree synthesis (Constraints). The
+rows marked "earlier port budget" were measured with 500 ps outside every
+port, not on these constraints.
 
 .. list-table:: Parts of ``cit_top``, each timed alone, ``make synth-part UNIT=<part>``
    :header-rows: 1
@@ -309,48 +310,48 @@ before clock-tree synthesis (Constraints).
    * - ``cit_fmcu``, own logic
      - both
      - 104,288
-     - +1,671.7
+     - +118.8
      - +47.6
    * - ``cit_rfu_rfe``
      - default
      - 14,662
-     - +908.0
+     - +323.4
      - +47.6
    * - ``cit_rfu_rfe``
      - minimal
      - 14,455
-     - +929.3
-     - +47.6
+     - +929.3, earlier port budget
+     - +47.6, earlier port budget
    * - ``cit_rfu``, own logic
      - default
      - 112,361 and 32 macros
-     - +559.7
+     - +112.9
      - +19.1
    * - ``cit_rfu``, own logic
      - minimal
      - 112,361 and 32 macros, as the default build, because the skip
        detectors sit in ``cit_rfu_rfe``
-     - +559.7
-     - +19.1
+     - +559.7, earlier port budget
+     - +19.1, earlier port budget
    * - ``cit_fp32_mul``
      - both
      - 4,845
-     - +856.5
+     - +413.4
      - +50.9
    * - ``cit_recip``
      - both
      - 24,942
-     - +1,181.9
+     - +478.9
      - +48.8
    * - ``cit_post``, own logic
      - default
      - 92,804 and 17 macros
-     - +994.1
+     - -329.2, 304 endpoints fail
      - -2.0, RAM address pins
    * - ``cit_post``, own logic
      - minimal
      - 46,617 and 16 macros
-     - +1,317.9
+     - -220.8, 302 endpoints fail
      - +7.2
    * - ``cit_pquant``, own logic
      - both
@@ -360,22 +361,22 @@ before clock-tree synthesis (Constraints).
    * - ``cit_sas``
      - both
      - 129,196 and 148 macros
-     - +25.4
+     - -419.2, 307 endpoints fail
      - +16.6
    * - ``cit_core``, own logic
      - each
      - 35
-     - +2,312.9
-     - +50.1
+     - +2,312.9, earlier port budget
+     - +50.1, earlier port budget
    * - ``cit_gbuf``
      - both
      - 114,327 and 64 macros
-     - +1,101.2
+     - +109.0
      - +7.5
    * - ``cit_dma``
      - both
      - 31,091
-     - +1,001.1
+     - -55.6, 459 endpoints fail
      - +36.7
    * - ``cit_cmd``
      - default
@@ -390,17 +391,17 @@ before clock-tree synthesis (Constraints).
    * - ``cit_stmu``
      - default
      - 147,871 and 5 macros
-     - +682.4
+     - -253.0, 132 endpoints fail
      - -1.9, RAM data pins
    * - ``cit_stmu``
      - minimal
      - 70,650 and 5 macros
-     - +755.7
+     - -277.2, 49 endpoints fail
      - -1.9, RAM data pins
    * - ``cit_kvq``, own logic
      - both
      - 171,877 and 71 macros
-     - +719.5
+     - +290.0
      - -2.0, RAM data pins
    * - ``cit_top``, own logic
      - each
@@ -408,19 +409,33 @@ before clock-tree synthesis (Constraints).
      - +2,370.8
      - +30.8
 
-No part measured on this release misses setup at WC. Three paths keep little
-margin and must be checked after placement:
+Four parts miss setup at WC under these constraints. Each worst path ends at
+an output with 2,250 ps outside, which leaves 250 ps inside the part:
 
-* ``cit_sas`` (+25.4 ps). The P buffer read row group
-  ``u_issue.issue_pbuf_rd_row_group[0]`` drives 57 pins through a single INVx1
-  into the next-operation register ``u_issue.next_op_q[106]``. Placement will
-  buffer that net.
-* ``cit_cmd`` (+117.7 ps). The ``dma_cmd_wr_beat`` port adds into the
-  performance counter ``u_regs.perf_count_q[255]`` through 30 cells. In the
-  block that port is a flop of ``cit_dma`` and arrives well before the 500 ps
-  of the budget.
-* ``cit_rfu`` (+559.7 ps). The preparation select ``prep_buf_q`` drives 24
-  pins of the l RAM read address through one AO21x1.
+* ``cit_sas`` (-419.2 ps). The drain input ``cmd_unit_drain[0]`` has no line in
+  the table and arrives at 500 ps, and it reaches ``sas_core_tile_drop[2]``
+  through 5 levels. A path that crosses a part from port to port is charged
+  the delays outside both ports, and the split does not cover that case.
+* ``cit_post`` (-329.2 ps, and -220.8 ps in the minimal build). The output
+  queue's read pointer ``u_out.u_queue.read_ptr[1]`` selects
+  ``core_dma_wr_beat`` through 11 levels (8 in the minimal build). The port
+  check counts that queue read as one level.
+* ``cit_stmu`` (-253.0 ps, and -277.2 ps in the minimal build). The pending
+  entries ``u_issue.pending`` reach ``stmu_dma_rd_req`` through 9 levels.
+* ``cit_dma`` (-55.6 ps). The command queue's read pointer
+  ``u_rd.u_cmd_queue.read_ptr`` reaches ``dma_cmd_rdata`` through 4 levels.
+
+Of the parts that meet setup, four keep less than 120 ps:
+
+* ``cit_gbuf`` (+109.0 ps). The read request ``core_gbuf_rd_req[26]`` arrives
+  250 ps before the edge and reaches the crossbar head address
+  ``u_xbar.head_addr_s0[68]`` through 4 levels.
+* ``cit_rfu`` (+112.9 ps) and ``cit_fmcu`` (+118.8 ps). A flop drives
+  ``rfu_post_o`` and ``fmcu_rfu_result`` through one level, with 250 ps left
+  inside.
+* ``cit_cmd`` (+117.7 ps). The ``dma_cmd_wr_beat`` port, which keeps the
+  default 500 ps, adds into the performance counter ``u_regs.perf_count_q[255]``
+  through 30 cells.
 
 The worst path of ``cit_fmcu_dpu`` is inside the DPU, from ``wide_s1`` into
 ``part_s2``. The QK/PV operand select sits in ``cit_fmcu`` in front of the
@@ -429,12 +444,13 @@ lane, so stage 1 of the DPU is only the multiplies and part sums. The scale
 and dequantization multipliers of the DPU are sized to their operands (8 by 8
 significand bits for the BF16 scale product, 20 by 16 for the group term).
 
-The worst setup path of ``cit_gbuf`` runs from the alloc class port into the
-registered allocation ready and the grant register of the slot allocator. Its
-hold figure is on the address pins of the bank macros, driven straight from
+The hold figure of ``cit_gbuf`` is on the address pins of the bank macros, driven straight from
 ``request_row_s1``.
 
-Some sub-units are also synthesized alone with ``make synth UNIT=<module>``:
+Some sub-units are also synthesized alone with ``make synth UNIT=<module>``.
+``cit_fp32_add`` and ``cit_cmd_ring`` have lines in the port budget table, and
+their rows were measured under the earlier port budget. The other three have
+none, so their rows hold under these constraints.
 
 .. table:: Sub-units timed alone, ``make synth UNIT=<module>``
 
