@@ -1033,7 +1033,7 @@ slack columns are the final layout's.
      - +626.7
      - +37.8
      - 65, 9.7
-     - pass
+     - pass, earlier port budget
    * - ``cit_cmd_ring``
      - default
      - 37,068
@@ -1054,28 +1054,28 @@ slack columns are the final layout's.
      - +1,129.9
      - +35.1
      - 14, 2.8
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_cmd_regs``
      - minimal
      - 4,556
      - +1,134.9
      - +37.5
      - 22, 2.2
-     - pass
+     - pass, earlier port budget
    * - ``cit_cmd_track``
      - default
      - 2,340
-     - +1,236.5
-     - +37.7
-     - 8, 1.2
-     - pass
+     - -513.7
+     - +37.6
+     - 15, 1.2
+     - fail, setup at WC and at BC (-450.3 ps)
    * - ``cit_cmd_abort``
      - default
      - 23,051
      - +260.0
      - +39.3
      - 98, 9.6
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_stmu_agen``
      - default
      - 25,476
@@ -1086,9 +1086,9 @@ slack columns are the final layout's.
    * - ``cit_stmu_trav``
      - default
      - 1,991
-     - +1,199.7
-     - +39.7
-     - 8, 1.2
+     - +166.8
+     - +40.1
+     - 10, 1.2
      - pass
    * - ``cit_stmu_issue``
      - default
@@ -1096,7 +1096,7 @@ slack columns are the final layout's.
      - +1,030.4
      - +44.3
      - 33, 3.5
-     - pass
+     - pass, earlier port budget
    * - ``cit_stmu_wtrav``
      - default
      - 18,793
@@ -1124,7 +1124,7 @@ slack columns are the final layout's.
      - +1,179.5
      - +18.8
      - 36, 2.5
-     - pass
+     - pass, earlier port budget
    * - ``cit_gbuf_bank``
      - default
      - 2,562 and 4 macros
@@ -1138,7 +1138,7 @@ slack columns are the final layout's.
      -
      -
      -
-     - not measured on this release (pass, +922.3 and +38.9 ps, on an earlier RTL)
+     - not measured on this release (pass, +922.3 and +38.9 ps, on an earlier RTL and the earlier port budget)
    * - ``cit_gbuf``
      - default
      - 114,327 and 64 macros
@@ -1208,7 +1208,7 @@ slack columns are the final layout's.
      - +1,199.8
      - +42.4
      - 24, 1.8
-     - pass
+     - pass, earlier port budget
    * - ``cit_sas_issue``
      - default
      - 11,510
@@ -1222,14 +1222,14 @@ slack columns are the final layout's.
      - +783.4
      - +42.4
      - 8, 1.2
-     - pass
+     - pass, earlier port budget
    * - ``cit_sas_flow``
      - default
      - 659
      - +1,312.7
      - +24.7
      - 28, 3.5
-     - pass
+     - pass, earlier port budget
    * - ``cit_sas_kvbuf``
      - default
      - 92,165
@@ -1257,14 +1257,14 @@ slack columns are the final layout's.
      - +488.5
      - +51.0
      - 19, 2.1
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_rfu_rfe``
      - default
      - 14,662
      - +427.6
      - +40.4
      - 135, 5.1
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_rfu_rfe``
      - minimal
      - 14,455
@@ -1306,21 +1306,21 @@ slack columns are the final layout's.
      - +565.5
      - +50.1
      - 24, 2.5
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_recip``
      - default
      - 24,942
      - +827.4
      - +49.6
      - 156, 7.4
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_post_recip``
      - default
      - 30,493 and 8 macros
      - +671.5
      - +5.9
      - 103, 10.3
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_post_scale``, ``ROWS`` 2
      - default
      - 29,058 and 1 macro
@@ -1352,7 +1352,10 @@ slack columns are the final layout's.
 
 The rows marked as passing with unchanged RTL were not run again on this
 release's RTL, and their run folders are not in this build folder, so
-``make pnr-table`` counts them as not run. The machine has 8 cores and 24 GB
+``make pnr-table`` counts them as not run. The rows marked "earlier port
+budget" were laid out with 500 ps outside every port, not on these
+constraints. ``cit_gbuf_bank`` has no line in the port budget table, so its
+row holds under them. The machine has 8 cores and 24 GB
 shared with other builds, and the runs used ``SYN_CORES=4`` for ``cit_dma`` and 1 for the small parts,
 with at most about 10 GB at once. The detailed route is the step that limits
 how many runs go side by side, because it needs 1 to 3.5 GB on a small part
@@ -1363,6 +1366,12 @@ is +626.7 ps, from ``u_agen.split_phase_q`` into the read tracker entries, and
 hold at BC +37.8 ps, with neither the clock tree step nor global route
 finding a hold violation. Setup at BC is +1,209.2 ps and hold at WC
 +47.5 ps.
+
+``cit_cmd_track`` fails setup under the port budget table. Its worst path
+runs from the input ``dma_cmd_wr_ready`` through 4 levels to the output
+``track_abort_clear_valid``, and the delays outside those two ports (1,250 ps
+and 1,650 ps) already sum to more than the period. ``cit_stmu_trav`` passes
+with +166.8 ps of setup at WC, from ``cmd_unit_drain[2]`` to ``out_valid``.
 
 The three small parts of ``cit_sas`` pass on their pin-limited cores.
 ``cit_sas_flow`` is almost only wires between its 2,946 ports, and its hold
