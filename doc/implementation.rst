@@ -1030,10 +1030,10 @@ slack columns are the final layout's.
    * - ``cit_dma``
      - default
      - 31,091
-     - +626.7
-     - +37.8
-     - 65, 9.7
-     - pass, earlier port budget
+     - -338.3
+     - +37.9
+     - 62, 10.0
+     - fail, setup at WC and at BC (-78.7 ps)
    * - ``cit_cmd_ring``
      - default
      - 37,068
@@ -1054,7 +1054,9 @@ slack columns are the final layout's.
      - +1,129.9
      - +35.1
      - 14, 2.8
-     - pass, RTL unchanged since the run, earlier port budget
+     - pass, RTL unchanged since the run, earlier port budget. The run under
+       these constraints was stopped in detailed route (signal 15) and not run
+       again for time
    * - ``cit_cmd_regs``
      - minimal
      - 4,556
@@ -1330,11 +1332,12 @@ slack columns are the final layout's.
      - not run, for time
    * - ``cit_post_out``, ``DEPTH`` 10
      - default
+     - 15,909
      -
      -
-     -
-     -
-     - not run, for time
+     - 45, 4.2
+     - did not finish, stopped in detailed route (signal 15), not run again
+       for time. Setup at WC after global route was -533.3 ps
    * - ``cit_post_quant``
      - default
      -
@@ -1361,11 +1364,18 @@ with at most about 10 GB at once. The detailed route is the step that limits
 how many runs go side by side, because it needs 1 to 3.5 GB on a small part
 and up to 10 GB on a part of 30,000 cells.
 
-``cit_dma`` passes at 50% utilization (Floorplan) in 65 minutes. Setup at WC
-is +626.7 ps, from ``u_agen.split_phase_q`` into the read tracker entries, and
-hold at BC +37.8 ps, with neither the clock tree step nor global route
-finding a hold violation. Setup at BC is +1,209.2 ps and hold at WC
-+47.5 ps.
+``cit_dma`` at 50% utilization (Floorplan) routes with no DRC violation in
+62 minutes and 10.0 GB, and fails setup under the port budget table. Setup at
+WC is -338.3 ps on 533 endpoints, all of them outputs with 2,150 ps or more
+outside: ``dma_gbuf_wr_req`` (270), ``dma_cmd_rdata`` (258),
+``dma_cmd_rd_idle`` (4) and ``dma_cmd_rdata_valid`` (1). The worst path runs
+from the command queue's read pointer ``u_rd.u_cmd_queue.read_ptr`` through
+6 levels to ``dma_cmd_rdata[57]``. Setup at BC is -78.7 ps, hold at BC
++37.9 ps and hold at WC +41.0 ps.
+
+The layouts of ``cit_cmd_regs`` and ``cit_post_out`` under these constraints
+were both ended by signal 15 in detailed route, at the same moment, with 1.7 GB
+and 4.2 GB in use, while ``cit_dma`` routed beside them.
 
 ``cit_cmd_track`` fails setup under the port budget table. Its worst path
 runs from the input ``dma_cmd_wr_ready`` through 4 levels to the output
