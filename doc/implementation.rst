@@ -289,9 +289,10 @@ Synthesis
 
 The block is synthesized part by part (Whole block). Each part below is one
 run of the flow with the parts under it as black boxes, timed alone against
-the port budget of the SDC, so every input arrives 500 ps after the clock edge
-and its figures are the budget's, not the block's. The hold figures are
-before clock-tree synthesis (Constraints).
+the port delays of Constraints, so its figures are the budget's, not the
+block's. The hold figures are before clock-tree synthesis (Constraints). The
+rows marked "earlier port budget" were measured with 500 ps outside every
+port, not on these constraints.
 
 .. list-table:: Parts of ``cit_top``, each timed alone, ``make synth-part UNIT=<part>``
    :header-rows: 1
@@ -309,48 +310,48 @@ before clock-tree synthesis (Constraints).
    * - ``cit_fmcu``, own logic
      - both
      - 104,288
-     - +1,671.7
+     - +118.8
      - +47.6
    * - ``cit_rfu_rfe``
      - default
      - 14,662
-     - +908.0
+     - +323.4
      - +47.6
    * - ``cit_rfu_rfe``
      - minimal
      - 14,455
-     - +929.3
-     - +47.6
+     - +929.3, earlier port budget
+     - +47.6, earlier port budget
    * - ``cit_rfu``, own logic
      - default
      - 112,361 and 32 macros
-     - +559.7
+     - +112.9
      - +19.1
    * - ``cit_rfu``, own logic
      - minimal
      - 112,361 and 32 macros, as the default build, because the skip
        detectors sit in ``cit_rfu_rfe``
-     - +559.7
-     - +19.1
+     - +559.7, earlier port budget
+     - +19.1, earlier port budget
    * - ``cit_fp32_mul``
      - both
      - 4,845
-     - +856.5
+     - +413.4
      - +50.9
    * - ``cit_recip``
      - both
      - 24,942
-     - +1,181.9
+     - +478.9
      - +48.8
    * - ``cit_post``, own logic
      - default
      - 92,804 and 17 macros
-     - +994.1
+     - -329.2, 304 endpoints fail
      - -2.0, RAM address pins
    * - ``cit_post``, own logic
      - minimal
      - 46,617 and 16 macros
-     - +1,317.9
+     - -220.8, 302 endpoints fail
      - +7.2
    * - ``cit_pquant``, own logic
      - both
@@ -360,22 +361,22 @@ before clock-tree synthesis (Constraints).
    * - ``cit_sas``
      - both
      - 129,196 and 148 macros
-     - +25.4
+     - -419.2, 307 endpoints fail
      - +16.6
    * - ``cit_core``, own logic
      - each
      - 35
-     - +2,312.9
-     - +50.1
+     - +2,312.9, earlier port budget
+     - +50.1, earlier port budget
    * - ``cit_gbuf``
      - both
      - 114,327 and 64 macros
-     - +1,101.2
+     - +109.0
      - +7.5
    * - ``cit_dma``
      - both
      - 31,091
-     - +1,001.1
+     - -55.6, 459 endpoints fail
      - +36.7
    * - ``cit_cmd``
      - default
@@ -390,17 +391,17 @@ before clock-tree synthesis (Constraints).
    * - ``cit_stmu``
      - default
      - 147,871 and 5 macros
-     - +682.4
+     - -253.0, 132 endpoints fail
      - -1.9, RAM data pins
    * - ``cit_stmu``
      - minimal
      - 70,650 and 5 macros
-     - +755.7
+     - -277.2, 49 endpoints fail
      - -1.9, RAM data pins
    * - ``cit_kvq``, own logic
      - both
      - 171,877 and 71 macros
-     - +719.5
+     - +290.0
      - -2.0, RAM data pins
    * - ``cit_top``, own logic
      - each
@@ -408,19 +409,33 @@ before clock-tree synthesis (Constraints).
      - +2,370.8
      - +30.8
 
-No part measured on this release misses setup at WC. Three paths keep little
-margin and must be checked after placement:
+Four parts miss setup at WC under these constraints. Each worst path ends at
+an output with 2,250 ps outside, which leaves 250 ps inside the part:
 
-* ``cit_sas`` (+25.4 ps). The P buffer read row group
-  ``u_issue.issue_pbuf_rd_row_group[0]`` drives 57 pins through a single INVx1
-  into the next-operation register ``u_issue.next_op_q[106]``. Placement will
-  buffer that net.
-* ``cit_cmd`` (+117.7 ps). The ``dma_cmd_wr_beat`` port adds into the
-  performance counter ``u_regs.perf_count_q[255]`` through 30 cells. In the
-  block that port is a flop of ``cit_dma`` and arrives well before the 500 ps
-  of the budget.
-* ``cit_rfu`` (+559.7 ps). The preparation select ``prep_buf_q`` drives 24
-  pins of the l RAM read address through one AO21x1.
+* ``cit_sas`` (-419.2 ps). The drain input ``cmd_unit_drain[0]`` has no line in
+  the table and arrives at 500 ps, and it reaches ``sas_core_tile_drop[2]``
+  through 5 levels. A path that crosses a part from port to port is charged
+  the delays outside both ports, and the split does not cover that case.
+* ``cit_post`` (-329.2 ps, and -220.8 ps in the minimal build). The output
+  queue's read pointer ``u_out.u_queue.read_ptr[1]`` selects
+  ``core_dma_wr_beat`` through 11 levels (8 in the minimal build). The port
+  check counts that queue read as one level.
+* ``cit_stmu`` (-253.0 ps, and -277.2 ps in the minimal build). The pending
+  entries ``u_issue.pending`` reach ``stmu_dma_rd_req`` through 9 levels.
+* ``cit_dma`` (-55.6 ps). The command queue's read pointer
+  ``u_rd.u_cmd_queue.read_ptr`` reaches ``dma_cmd_rdata`` through 4 levels.
+
+Of the parts that meet setup, four keep less than 120 ps:
+
+* ``cit_gbuf`` (+109.0 ps). The read request ``core_gbuf_rd_req[26]`` arrives
+  250 ps before the edge and reaches the crossbar head address
+  ``u_xbar.head_addr_s0[68]`` through 4 levels.
+* ``cit_rfu`` (+112.9 ps) and ``cit_fmcu`` (+118.8 ps). A flop drives
+  ``rfu_post_o`` and ``fmcu_rfu_result`` through one level, with 250 ps left
+  inside.
+* ``cit_cmd`` (+117.7 ps). The ``dma_cmd_wr_beat`` port, which keeps the
+  default 500 ps, adds into the performance counter ``u_regs.perf_count_q[255]``
+  through 30 cells.
 
 The worst path of ``cit_fmcu_dpu`` is inside the DPU, from ``wide_s1`` into
 ``part_s2``. The QK/PV operand select sits in ``cit_fmcu`` in front of the
@@ -429,12 +444,13 @@ lane, so stage 1 of the DPU is only the multiplies and part sums. The scale
 and dequantization multipliers of the DPU are sized to their operands (8 by 8
 significand bits for the BF16 scale product, 20 by 16 for the group term).
 
-The worst setup path of ``cit_gbuf`` runs from the alloc class port into the
-registered allocation ready and the grant register of the slot allocator. Its
-hold figure is on the address pins of the bank macros, driven straight from
+The hold figure of ``cit_gbuf`` is on the address pins of the bank macros, driven straight from
 ``request_row_s1``.
 
-Some sub-units are also synthesized alone with ``make synth UNIT=<module>``:
+Some sub-units are also synthesized alone with ``make synth UNIT=<module>``.
+``cit_fp32_add`` and ``cit_cmd_ring`` have lines in the port budget table, and
+their rows were measured under the earlier port budget. The other three have
+none, so their rows hold under these constraints.
 
 .. table:: Sub-units timed alone, ``make synth UNIT=<module>``
 
@@ -1014,10 +1030,10 @@ slack columns are the final layout's.
    * - ``cit_dma``
      - default
      - 31,091
-     - +626.7
-     - +37.8
-     - 65, 9.7
-     - pass
+     - -338.3
+     - +37.9
+     - 62, 10.0
+     - fail, setup at WC and at BC (-78.7 ps)
    * - ``cit_cmd_ring``
      - default
      - 37,068
@@ -1038,28 +1054,30 @@ slack columns are the final layout's.
      - +1,129.9
      - +35.1
      - 14, 2.8
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget. The run under
+       these constraints was stopped in detailed route (signal 15) and not run
+       again for time
    * - ``cit_cmd_regs``
      - minimal
      - 4,556
      - +1,134.9
      - +37.5
      - 22, 2.2
-     - pass
+     - pass, earlier port budget
    * - ``cit_cmd_track``
      - default
      - 2,340
-     - +1,236.5
-     - +37.7
-     - 8, 1.2
-     - pass
+     - -513.7
+     - +37.6
+     - 15, 1.2
+     - fail, setup at WC and at BC (-450.3 ps)
    * - ``cit_cmd_abort``
      - default
      - 23,051
      - +260.0
      - +39.3
      - 98, 9.6
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_stmu_agen``
      - default
      - 25,476
@@ -1070,9 +1088,9 @@ slack columns are the final layout's.
    * - ``cit_stmu_trav``
      - default
      - 1,991
-     - +1,199.7
-     - +39.7
-     - 8, 1.2
+     - +166.8
+     - +40.1
+     - 10, 1.2
      - pass
    * - ``cit_stmu_issue``
      - default
@@ -1080,7 +1098,7 @@ slack columns are the final layout's.
      - +1,030.4
      - +44.3
      - 33, 3.5
-     - pass
+     - pass, earlier port budget
    * - ``cit_stmu_wtrav``
      - default
      - 18,793
@@ -1108,7 +1126,7 @@ slack columns are the final layout's.
      - +1,179.5
      - +18.8
      - 36, 2.5
-     - pass
+     - pass, earlier port budget
    * - ``cit_gbuf_bank``
      - default
      - 2,562 and 4 macros
@@ -1122,7 +1140,7 @@ slack columns are the final layout's.
      -
      -
      -
-     - not measured on this release (pass, +922.3 and +38.9 ps, on an earlier RTL)
+     - not measured on this release (pass, +922.3 and +38.9 ps, on an earlier RTL and the earlier port budget)
    * - ``cit_gbuf``
      - default
      - 114,327 and 64 macros
@@ -1192,7 +1210,7 @@ slack columns are the final layout's.
      - +1,199.8
      - +42.4
      - 24, 1.8
-     - pass
+     - pass, earlier port budget
    * - ``cit_sas_issue``
      - default
      - 11,510
@@ -1206,14 +1224,14 @@ slack columns are the final layout's.
      - +783.4
      - +42.4
      - 8, 1.2
-     - pass
+     - pass, earlier port budget
    * - ``cit_sas_flow``
      - default
      - 659
      - +1,312.7
      - +24.7
      - 28, 3.5
-     - pass
+     - pass, earlier port budget
    * - ``cit_sas_kvbuf``
      - default
      - 92,165
@@ -1241,14 +1259,14 @@ slack columns are the final layout's.
      - +488.5
      - +51.0
      - 19, 2.1
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_rfu_rfe``
      - default
      - 14,662
      - +427.6
      - +40.4
      - 135, 5.1
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_rfu_rfe``
      - minimal
      - 14,455
@@ -1290,21 +1308,21 @@ slack columns are the final layout's.
      - +565.5
      - +50.1
      - 24, 2.5
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_recip``
      - default
      - 24,942
      - +827.4
      - +49.6
      - 156, 7.4
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_post_recip``
      - default
      - 30,493 and 8 macros
      - +671.5
      - +5.9
      - 103, 10.3
-     - pass, RTL unchanged since the run
+     - pass, RTL unchanged since the run, earlier port budget
    * - ``cit_post_scale``, ``ROWS`` 2
      - default
      - 29,058 and 1 macro
@@ -1314,11 +1332,12 @@ slack columns are the final layout's.
      - not run, for time
    * - ``cit_post_out``, ``DEPTH`` 10
      - default
+     - 15,909
      -
      -
-     -
-     -
-     - not run, for time
+     - 45, 4.2
+     - did not finish, stopped in detailed route (signal 15), not run again
+       for time. Setup at WC after global route was -533.3 ps
    * - ``cit_post_quant``
      - default
      -
@@ -1336,17 +1355,33 @@ slack columns are the final layout's.
 
 The rows marked as passing with unchanged RTL were not run again on this
 release's RTL, and their run folders are not in this build folder, so
-``make pnr-table`` counts them as not run. The machine has 8 cores and 24 GB
+``make pnr-table`` counts them as not run. The rows marked "earlier port
+budget" were laid out with 500 ps outside every port, not on these
+constraints. ``cit_gbuf_bank`` has no line in the port budget table, so its
+row holds under them. The machine has 8 cores and 24 GB
 shared with other builds, and the runs used ``SYN_CORES=4`` for ``cit_dma`` and 1 for the small parts,
 with at most about 10 GB at once. The detailed route is the step that limits
 how many runs go side by side, because it needs 1 to 3.5 GB on a small part
 and up to 10 GB on a part of 30,000 cells.
 
-``cit_dma`` passes at 50% utilization (Floorplan) in 65 minutes. Setup at WC
-is +626.7 ps, from ``u_agen.split_phase_q`` into the read tracker entries, and
-hold at BC +37.8 ps, with neither the clock tree step nor global route
-finding a hold violation. Setup at BC is +1,209.2 ps and hold at WC
-+47.5 ps.
+``cit_dma`` at 50% utilization (Floorplan) routes with no DRC violation in
+62 minutes and 10.0 GB, and fails setup under the port budget table. Setup at
+WC is -338.3 ps on 533 endpoints, all of them outputs with 2,150 ps or more
+outside: ``dma_gbuf_wr_req`` (270), ``dma_cmd_rdata`` (258),
+``dma_cmd_rd_idle`` (4) and ``dma_cmd_rdata_valid`` (1). The worst path runs
+from the command queue's read pointer ``u_rd.u_cmd_queue.read_ptr`` through
+6 levels to ``dma_cmd_rdata[57]``. Setup at BC is -78.7 ps, hold at BC
++37.9 ps and hold at WC +41.0 ps.
+
+The layouts of ``cit_cmd_regs`` and ``cit_post_out`` under these constraints
+were both ended by signal 15 in detailed route, at the same moment, with 1.7 GB
+and 4.2 GB in use, while ``cit_dma`` routed beside them.
+
+``cit_cmd_track`` fails setup under the port budget table. Its worst path
+runs from the input ``dma_cmd_wr_ready`` through 4 levels to the output
+``track_abort_clear_valid``, and the delays outside those two ports (1,250 ps
+and 1,650 ps) already sum to more than the period. ``cit_stmu_trav`` passes
+with +166.8 ps of setup at WC, from ``cmd_unit_drain[2]`` to ``out_valid``.
 
 The three small parts of ``cit_sas`` pass on their pin-limited cores.
 ``cit_sas_flow`` is almost only wires between its 2,946 ports, and its hold
