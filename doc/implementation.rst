@@ -135,6 +135,17 @@ larger value, so the default maximum of a listed port is removed first and the
 table's value is then set on ``clk_ideal``. The minimum delay on the hold clock
 is not changed.
 
+The split has two known faults, and the parts that miss setup under it
+(Synthesis) miss on them:
+
+* a wide queue read counts as one cell before mapping, so ``cit_post``'s
+  ``core_dma_wr_beat`` keeps 250 ps inside for a read that maps to 11 levels;
+* a path from an input straight to an output of the same design is charged the
+  delays outside both ports, which ``make port-check`` does not bound. In
+  ``cit_cmd_track`` the path from ``dma_cmd_wr_ready`` to
+  ``track_abort_clear_valid`` has 1,250 ps and 1,650 ps outside, more than the
+  period.
+
 At ``cit_top`` the ``rst_n`` port is a false path, because it asserts
 asynchronously and is released through ``cit_reset_sync``. Inside a unit,
 ``rst_n`` comes from that synchronizer and is timed as a normal input.

@@ -104,9 +104,9 @@ row is listed under Known issues.
 | mutants (deliberate test bugs) | every row killed, at most two waived | 45 rows, all killed, none waived | `make mutants` |
 | code coverage, default build | 90% of lines and branches, every cover point hit | 99.1% of lines (5,427 of 5,476) and 98.2% of branches (1,760 of 1,792), every cover point hit | `make coverage` |
 | CI pass on a clean clone | passes, aiming at half an hour | 2,823 s on 8 cores of a machine also running three long simulations, a layout and gate-level runs | `.ci/run` |
-| synthesis, every part of `cit_top` timed alone | no negative setup slack at 2,500 ps | met for every part measured, worst +25.4 ps (`cit_sas`), `cit_kvq` +719.5 ps with 171,877 cells and 71 macros, `cit_stmu` +682.4 ps (minimal build +755.7 ps) | `make synth-part UNIT=...` (Implementation, Synthesis) |
+| synthesis, every part of `cit_top` timed alone | no negative setup slack at 2,500 ps | missed under the port budget table by `cit_sas` (-419.2 ps), `cit_post` (-329.2 ps, minimal build -220.8 ps), `cit_stmu` (-253.0 ps, minimal build -277.2 ps) and `cit_dma` (-55.6 ps). Met by `cit_cmd` (+117.7 ps, minimal build +126.5 ps), `cit_gbuf` (+109.0 ps), `cit_rfu` (+112.9 ps), `cit_fmcu` (+118.8 ps), `cit_kvq` (+290.0 ps, 171,877 cells and 71 macros), `cit_fp32_mul`, `cit_recip`, `cit_rfu_rfe`, `cit_fmcu_dpu` and `cit_pquant`. `cit_core` and the minimal `cit_rfu` and `cit_rfu_rfe` are measured under the earlier port budget only | `make synth-part UNIT=...` (Implementation, Synthesis) |
 | linked block, `cit_core` and `cit_top` in both builds | no negative setup slack at 2,500 ps | not measured on this release | `make synth UNIT=cit_top` (Implementation, Whole block) |
-| layout, unit by unit | routed, no DRC, setup and hold met at both corners | 17 of 46 runs pass: 9 run on this RTL (`cit_dma`, the minimal `cit_cmd_regs`, `cit_cmd_track`, `cit_stmu_trav`, `cit_stmu_issue`, `cit_fifo_ram`, `cit_sas_intake`, `cit_sas_dispatch` and `cit_sas_flow`; `cit_dma` at +626.7 ps setup at WC and +37.8 ps hold at BC) and 8 whose RTL is unchanged since their run. `cit_gbuf_slots` passes on an earlier RTL only. Not run for time: `cit_cmd_ring` (both builds), `cit_stmu_wtrav`, `cit_stmu_post`, `cit_stmu_resid`, `cit_kvq_match`, `cit_kvq_lane`, `cit_kvq_pack`, `cit_kvq_read`, `cit_kvq_vscale`, `cit_kvq_write`, `cit_sas_issue`, `cit_rfu_rowsum`, `cit_rfu_rescale` (both builds), `cit_pair_bank`, `cit_post_scale`, `cit_post_out`, `cit_post_quant` and `cit_post_walk`. Stopped in detailed route for time: `cit_sas_qbuf`. Stopped for memory and not run again: `cit_stmu_agen` and the minimal `cit_rfu_rfe`. Not laid out: `cit_kvq_land` and `cit_kvq_rotate` (their register-file change came after the layout runs started), `cit_fmcu_dpu`, `cit_sas_kvbuf` and `cit_gbuf` whole (past 40,000 cells at their smallest size) | `make pnr`, `make pnr-table` (Implementation, Layout) |
+| layout, unit by unit | routed, no DRC, setup and hold met at both corners | 2 of 46 runs pass on these constraints: `cit_stmu_trav` (+166.8 ps setup at WC, +40.1 ps hold at BC) and `cit_gbuf_bank`, which has no line in the port budget table and whose RTL is unchanged since its run. `cit_dma` fails setup (-338.3 ps at WC, -78.7 ps at BC) and `cit_cmd_track` fails setup (-513.7 ps at WC). 13 runs passed under the earlier port budget and are not run on these constraints: `cit_cmd_regs` (both builds), `cit_cmd_abort`, `cit_stmu_issue`, `cit_fifo_ram`, `cit_sas_intake`, `cit_sas_dispatch`, `cit_sas_flow`, `cit_fp32_add`, `cit_rfu_rfe`, `cit_fp32_mul`, `cit_recip` and `cit_post_recip`. Stopped in detailed route: the default `cit_cmd_regs` run on these constraints and `cit_post_out`. `cit_gbuf_slots` passes on an earlier RTL and port budget only. Not run for time: `cit_cmd_ring` (both builds), `cit_stmu_wtrav`, `cit_stmu_post`, `cit_stmu_resid`, `cit_kvq_match`, `cit_kvq_lane`, `cit_kvq_pack`, `cit_kvq_read`, `cit_kvq_vscale`, `cit_kvq_write`, `cit_sas_issue`, `cit_rfu_rowsum`, `cit_rfu_rescale` (both builds), `cit_pair_bank`, `cit_post_scale`, `cit_post_quant` and `cit_post_walk`. Stopped in detailed route for time: `cit_sas_qbuf`. Stopped for memory and not run again: `cit_stmu_agen` and the minimal `cit_rfu_rfe`. Not laid out: `cit_kvq_land` and `cit_kvq_rotate` (their register-file change came after the layout runs started), `cit_fmcu_dpu`, `cit_sas_kvbuf` and `cit_gbuf` whole (past 40,000 cells at their smallest size) | `make pnr`, `make pnr-table` (Implementation, Layout) |
 | gate level, `cit_dma` as netlist in `cit_top`, smoke test and reset from X | bit-exact, control outputs known | 31,091 cells: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_dma` (Implementation, Gate level) |
 | gate level, `cit_cmd`, default build | bit-exact, control outputs known | 71,467 cells: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_cmd` |
 | gate level, `cit_pquant` | bit-exact, control outputs known | 118,104 cells and 8 macros: pass, bit-exact in 12,264 cycles, reset pass | `make gate UNIT=cit_pquant` |
@@ -121,6 +121,25 @@ row is listed under Known issues.
 
 ## Known issues
 
+- Under the port budget table (Implementation, Constraints), four parts miss
+  setup at synthesis: `cit_sas` by 419.2 ps, `cit_post` by 329.2 ps (minimal
+  build 220.8 ps), `cit_stmu` by 277.2 ps in the minimal build (253.0 ps
+  default) and `cit_dma` by 55.6 ps. The layouts of `cit_dma` (-338.3 ps at
+  WC, -78.7 ps at BC) and `cit_cmd_track` (-513.7 ps at WC) fail setup. The
+  split counts a wide queue read as one level of logic, and a path from an
+  input to an output of the same part is charged the delays outside both
+  ports, which `make port-check` does not bound. Registering the worst ports
+  on one side, or a split from mapped depth, was not done for time.
+- The synthesis of `cit_core`'s own logic, of the minimal `cit_rfu` and
+  `cit_rfu_rfe`, and of `cit_fp32_add` and `cit_cmd_ring` is measured under
+  the earlier port budget of 500 ps on every port only.
+- The layouts of `cit_cmd_regs` (both builds), `cit_cmd_abort`,
+  `cit_stmu_issue`, `cit_fifo_ram`, `cit_sas_intake`, `cit_sas_dispatch`,
+  `cit_sas_flow`, `cit_fp32_add`, `cit_rfu_rfe`, `cit_fp32_mul`, `cit_recip`
+  and `cit_post_recip` passed under the earlier port budget and are not run on
+  these constraints, for time. The default `cit_cmd_regs` run on these
+  constraints and the first `cit_post_out` layout were stopped in detailed
+  route to free memory and not run again.
 - Target 3 is missed, 5.65% on the worst head. INT4 V alone costs more than
   3% on the inputs of the fixed generator (Error bound), so no exact
   preparation inside Q4K8P8V4 reaches it, and the generator was not retuned.
@@ -141,12 +160,12 @@ row is listed under Known issues.
   (3.5 hours). On an earlier RTL, before its decrement inputs were
   registered, it missed setup by 482.0 ps on those inputs.
 - The layout of `cit_gbuf_slots` is not run on this release's RTL (after the
-  registered decrements), for time.
+  registered decrements) and the port budget table, for time.
 - The layouts of `cit_cmd_ring` (both builds), `cit_stmu_wtrav`,
   `cit_stmu_post`, `cit_stmu_resid`, `cit_kvq_match`, `cit_kvq_lane`,
   `cit_kvq_pack`, `cit_kvq_read`, `cit_kvq_vscale`, `cit_kvq_write`,
   `cit_sas_issue`, `cit_rfu_rowsum`, `cit_rfu_rescale` (both builds),
-  `cit_pair_bank`, `cit_post_scale`, `cit_post_out`, `cit_post_quant` and
+  `cit_pair_bank`, `cit_post_scale`, `cit_post_quant` and
   `cit_post_walk` are not run, for time. The reduced parts among them
   (`cit_kvq_lane`, `cit_stmu_post`, `cit_rfu_rowsum` and `cit_post_scale`) are
   listed at the sizes of Implementation, Layout, Sizes.
