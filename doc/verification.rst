@@ -761,10 +761,10 @@ this RTL, and a figure beside it is from an earlier RTL.
 |                                |                                | ``sub``, ``bf16`` and ``rint`` cases without a     |                                |
 |                                |                                | mismatch                                           |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| top-level tests, default build | every test passes, no checker  | 59 of 60 pass bit-exact, abort_handover fails      | ``make test-top``              |
+| top-level tests, default build | every test passes, no checker  | 64 of 65 pass bit-exact, abort_handover fails      | ``make test-top``              |
 |                                | fires                          | (below)                                            |                                |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| top-level tests, minimal build | every test passes              | 26 of 26 pass bit-exact                            | ``make test-top-minimal``      |
+| top-level tests, minimal build | every test passes              | 30 of 30 pass bit-exact                            | ``make test-top-minimal``      |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | unit tests, window key sets    | pass                           | pass                                               | ``make test``                  |
 | (26 shapes) and windowed       |                                |                                                    |                                |
@@ -803,7 +803,7 @@ this RTL, and a figure beside it is from an earlier RTL.
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 | target 4                       | at most 0.5%                   | 0.1947%                                            | ``make test-rfu``              |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
-| CI on a clean clone            | passes                         | pass in 2,823 s on 8 shared cores                  | ``.ci/run``                    |
+| CI on a clean clone            | passes                         | pass in 1,880 s on 8 shared cores                  | ``.ci/run``                    |
 +--------------------------------+--------------------------------+----------------------------------------------------+--------------------------------+
 
 Top level
@@ -995,7 +995,7 @@ CI
 
 ``.ci/run`` runs every per-landing check in one ``make -j`` over the machine's
 cores, with the longest chains started first: the top-level build with
-coverage, which the 60 top-level tests wait on, the minimal build and its 26
+coverage, which the 65 top-level tests wait on, the minimal build and its 30
 tests, and the mutants with their own build without coverage. The three
 builds compile on cores of their own (5, 3 and 3), the tests run six at a
 time and so do the mutant rows, and make stops at the first failure. Target 3 is a listed known issue, so

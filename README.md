@@ -95,15 +95,15 @@ row is listed under Known issues.
 | quantizer service, unit test, d = 128 | design budget, at most 1,024 cycles per KV tile | 1,018.1 with every tile landed ahead, 1,068.2 landing just in time (budget 1,088), 1,016.1 for the tiles landed ahead with four cores copying KV slots | `make test-kvq` |
 | target 3: per-head relative RMS error against FP32 attention | at most 3% | 4.38% to 5.65% worst head over six configurations (missed) | `make error-bound` |
 | target 4: exp error over every BF16 input in [-64, 0] | at most 0.5% | 0.1947% | `make test-rfu` |
-| top-level tests, default build | bit-exact | 60 tests, 59 pass bit-exact, abort_handover fails | `make test-top` |
-| top-level tests, minimal build | bit-exact | 26 tests pass bit-exact | `make test-top-minimal` |
+| top-level tests, default build | bit-exact | 65 tests, 64 pass bit-exact, abort_handover fails | `make test-top` |
+| top-level tests, minimal build | bit-exact | 30 tests pass bit-exact | `make test-top-minimal` |
 | window key sets, NumPy against the model | equal | 26 shapes equal | `make test-keysets` |
 | jobs with Lq = 32,768 and with Lk = 32,768 | bit-exact | both bit-exact, 486,282 and 1,054,280 cycles (486,161 and 1,054,159 busy), key sets of every query row checked | `make perf` (long_query, long_key) |
 | unit tests | self-checking | all pass | `make test` |
 | formal proofs | proved at small sizes | 24 of 24 pass, and the DMA write proof at its full 16 trackers | `make formal`, `make formal-dma_wr_full` |
 | mutants (deliberate test bugs) | every row killed, at most two waived | 45 rows, all killed, none waived | `make mutants` |
 | code coverage, default build | 90% of lines and branches, every cover point hit | 99.1% of lines (5,427 of 5,476) and 98.2% of branches (1,760 of 1,792), every cover point hit | `make coverage` |
-| CI pass on a clean clone | passes, aiming at half an hour | 2,823 s on 8 cores of a machine also running three long simulations, a layout and gate-level runs | `.ci/run` |
+| CI pass on a clean clone | passes, aiming at half an hour | 1,880 s on 8 cores of a machine also running layouts and a long simulation | `.ci/run` |
 | synthesis, every part of `cit_top` timed alone | no negative setup slack at 2,500 ps | missed under the port budget table by `cit_sas` (-419.2 ps), `cit_post` (-329.2 ps, minimal build -220.8 ps), `cit_stmu` (-253.0 ps, minimal build -277.2 ps) and `cit_dma` (-55.6 ps). Met by `cit_cmd` (+117.7 ps, minimal build +126.5 ps), `cit_gbuf` (+109.0 ps), `cit_rfu` (+112.9 ps), `cit_fmcu` (+118.8 ps), `cit_kvq` (+290.0 ps, 171,877 cells and 71 macros), `cit_fp32_mul`, `cit_recip`, `cit_rfu_rfe`, `cit_fmcu_dpu` and `cit_pquant`. `cit_core` and the minimal `cit_rfu` and `cit_rfu_rfe` are measured under the earlier port budget only | `make synth-part UNIT=...` (Implementation, Synthesis) |
 | linked block, `cit_core` and `cit_top` in both builds | no negative setup slack at 2,500 ps | not measured on this release | `make synth UNIT=cit_top` (Implementation, Whole block) |
 | layout, unit by unit | routed, no DRC, setup and hold met at both corners | 2 of 46 runs pass on these constraints: `cit_stmu_trav` (+166.8 ps setup at WC, +40.1 ps hold at BC) and `cit_gbuf_bank`, which has no line in the port budget table and whose RTL is unchanged since its run. `cit_dma` fails setup (-338.3 ps at WC, -78.7 ps at BC) and `cit_cmd_track` fails setup (-513.7 ps at WC). 13 runs passed under the earlier port budget and are not run on these constraints: `cit_cmd_regs` (both builds), `cit_cmd_abort`, `cit_stmu_issue`, `cit_fifo_ram`, `cit_sas_intake`, `cit_sas_dispatch`, `cit_sas_flow`, `cit_fp32_add`, `cit_rfu_rfe`, `cit_fp32_mul`, `cit_recip` and `cit_post_recip`. Stopped in detailed route: the default `cit_cmd_regs` run on these constraints and `cit_post_out`. `cit_gbuf_slots` passes on an earlier RTL and port budget only. Not run for time: `cit_cmd_ring` (both builds), `cit_stmu_wtrav`, `cit_stmu_post`, `cit_stmu_resid`, `cit_kvq_match`, `cit_kvq_lane`, `cit_kvq_pack`, `cit_kvq_read`, `cit_kvq_vscale`, `cit_kvq_write`, `cit_sas_issue`, `cit_rfu_rowsum`, `cit_rfu_rescale` (both builds), `cit_pair_bank`, `cit_post_scale`, `cit_post_quant` and `cit_post_walk`. Stopped in detailed route for time: `cit_sas_qbuf`. Stopped for memory and not run again: `cit_stmu_agen` and the minimal `cit_rfu_rfe`. Not laid out: `cit_kvq_land` and `cit_kvq_rotate` (their register-file change came after the layout runs started), `cit_fmcu_dpu`, `cit_sas_kvbuf` and `cit_gbuf` whole (past 40,000 cells at their smallest size) | `make pnr`, `make pnr-table` (Implementation, Layout) |
@@ -150,9 +150,9 @@ row is listed under Known issues.
 - abort_handover fails (`TOP_KNOWN_FAILING`). Its case, an add offered before
   a drain and taken in it, cannot occur because the slot port is ready in
   every cycle, and the test is kept for a port that waits.
-- `.ci/run` took 2,823 s (47 minutes) on a clean clone, against the half
-  hour it aims at. It was measured on a machine that was also running long
-  simulations and layouts, and no idle machine was at hand to time it alone.
+- `.ci/run` took 1,880 s (31 minutes) on a clean clone, against the half
+  hour it aims at. It was measured on a machine that was also running layouts
+  and a long simulation, and no idle machine was at hand to time it alone.
 - The linked runs of `cit_rfu`, `cit_post`, `cit_core` and `cit_top` in both
   builds are not run on this release's RTL, for time. Their last runs predate
   the shared pair bank and the quantizer and tile manager changes.
